@@ -50,7 +50,7 @@ module khb_bank
   assign scrub_link = bank_bus.scrub_link;
   assign scrub_entry = bank_bus.scrub_entry;
   assign quarantine_request = bank_bus.admission_quarantine || bank_bus.release_quarantine ||
-      bank_bus.reader_quarantine;
+      bank_bus.reader_quarantine || bank_bus.scrub_quarantine;
   assign rebuild_request = bank_bus.scrub_rebuild;
 
   // bank state

@@ -42,6 +42,7 @@ module khb_crossing_index
   slot_t [NUM_CLIENTS-1:0] write_data;
   slot_t presented_data;
   slot_select_t presented_uncorrectable;
+  slot_select_t presented_corrected;
 
   assign read_request[CLIENT_ADMISSION] = admission_bus.read_request;
   assign read_slot[CLIENT_ADMISSION] = admission_bus.read_slot;
@@ -53,6 +54,7 @@ module khb_crossing_index
   assign admission_bus.read_valid = read_valid[CLIENT_ADMISSION];
   assign admission_bus.read_data = presented_data;
   assign admission_bus.read_uncorrectable = presented_uncorrectable;
+  assign admission_bus.read_corrected = presented_corrected;
 
   assign read_request[CLIENT_RELEASE] = release_bus.read_request;
   assign read_slot[CLIENT_RELEASE] = release_bus.read_slot;
@@ -64,6 +66,7 @@ module khb_crossing_index
   assign release_bus.read_valid = read_valid[CLIENT_RELEASE];
   assign release_bus.read_data = presented_data;
   assign release_bus.read_uncorrectable = presented_uncorrectable;
+  assign release_bus.read_corrected = presented_corrected;
 
   assign read_request[CLIENT_READER] = reader_bus.read_request;
   assign read_slot[CLIENT_READER] = reader_bus.read_slot;
@@ -75,6 +78,7 @@ module khb_crossing_index
   assign reader_bus.read_valid = read_valid[CLIENT_READER];
   assign reader_bus.read_data = presented_data;
   assign reader_bus.read_uncorrectable = presented_uncorrectable;
+  assign reader_bus.read_corrected = presented_corrected;
 
   assign read_request[CLIENT_SCRUB] = scrub_bus.read_request;
   assign read_slot[CLIENT_SCRUB] = scrub_bus.read_slot;
@@ -86,6 +90,7 @@ module khb_crossing_index
   assign scrub_bus.read_valid = read_valid[CLIENT_SCRUB];
   assign scrub_bus.read_data = presented_data;
   assign scrub_bus.read_uncorrectable = presented_uncorrectable;
+  assign scrub_bus.read_corrected = presented_corrected;
 
   // crossing frame
   logic [PHASE_W-1:0] frame_phase;
@@ -139,6 +144,7 @@ module khb_crossing_index
   logic [CROSSING_W-1:0] stage2_slot;
   slot_t stage2_data;
   slot_select_t stage2_uncorrectable;
+  slot_select_t stage2_corrected;
   logic stage3_valid;
   logic [CLIENT_W-1:0] stage3_client;
 
@@ -346,6 +352,7 @@ module khb_crossing_index
   slot_select_t now_hit2;
   slot_t forwarded1;
   slot_select_t forwarded1_uncorrectable;
+  slot_select_t forwarded1_corrected;
 
   assign last_hit = (last_slot == stage1_slot) ? last_select : '0;
   assign now_hit1 = (write_slot_now == stage1_slot) ? write_select_now : '0;
@@ -355,16 +362,19 @@ module khb_crossing_index
     forwarded1 = merge_write(stored_data, last_data, last_hit);
     forwarded1 = merge_write(forwarded1, write_data_now, now_hit1);
     forwarded1_uncorrectable = stored_uncorrectable & ~last_hit & ~now_hit1;
+    forwarded1_corrected = stored_corrected & ~last_hit & ~now_hit1;
   end
 
   always_ff @(posedge clk) begin
     stage2_data <= forwarded1;
     stage2_uncorrectable <= forwarded1_uncorrectable;
+    stage2_corrected <= forwarded1_corrected;
   end
 
   // a write in the cycle the data is presented is forwarded as well
   assign presented_data = merge_write(stage2_data, write_data_now, now_hit2);
   assign presented_uncorrectable = stage2_uncorrectable & ~now_hit2;
+  assign presented_corrected = stage2_corrected & ~now_hit2;
 
   always_comb begin
     read_valid = '0;

@@ -41,6 +41,7 @@ interface khb_bank_if;
   logic release_quarantine;
   logic reader_quarantine;
   logic scrub_rebuild;
+  logic scrub_quarantine;
   logic quarantined;
   logic sweeping;
 
@@ -75,6 +76,7 @@ interface khb_bank_if;
       input release_quarantine,
       input reader_quarantine,
       input scrub_rebuild,
+      input scrub_quarantine,
       output quarantined,
       output sweeping
   );
@@ -122,6 +124,7 @@ interface khb_bank_if;
       input scrub_uncorrectable,
       input scrub_written,
       output scrub_rebuild,
+      output scrub_quarantine,
       input quarantined,
       input sweeping
   );

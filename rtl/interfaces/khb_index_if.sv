@@ -11,6 +11,7 @@ interface khb_index_if;
   logic read_valid;
   slot_t read_data;
   slot_select_t read_uncorrectable;
+  slot_select_t read_corrected;
 
   // write three cycles after a granted read of the same slot
   logic write_request;
@@ -25,6 +26,7 @@ interface khb_index_if;
       output read_valid,
       output read_data,
       output read_uncorrectable,
+      output read_corrected,
       input write_request,
       input write_slot,
       input write_select,
@@ -38,6 +40,7 @@ interface khb_index_if;
       input read_valid,
       input read_data,
       input read_uncorrectable,
+      input read_corrected,
       output write_request,
       output write_slot,
       output write_select,
@@ -51,6 +54,7 @@ interface khb_index_if;
       input read_valid,
       input read_data,
       input read_uncorrectable,
+      input read_corrected,
       input write_request,
       input write_slot,
       input write_select,

@@ -6,3 +6,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/interfaces/khb_bank_if.sv" -match "*'scr
 
 // only the latency of the shadow configuration is used before the boundary, the rest is read from active_config
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/khb_top.sv" -match "*'next_config'*"
+
+// only the scrubber writes back corrected index codewords, and the lite build places no scrubber
+lint_off -rule UNUSEDSIGNAL -file "*rtl/interfaces/khb_index_if.sv" -match "*'read_corrected'*"

@@ -144,6 +144,7 @@ module khb_top
     assign bank_bus[bank].scrub_link = 1'b0;
     assign bank_bus[bank].scrub_entry = '0;
     assign bank_bus[bank].scrub_rebuild = 1'b0;
+    assign bank_bus[bank].scrub_quarantine = 1'b0;
   end
 
   assign scrub_index.read_request = 1'b0;
