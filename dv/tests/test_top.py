@@ -51,7 +51,14 @@ CASES = [
     ("top_targets", "loss"),
     ("top_targets", "event_latency"),
     ("top_targets", "service_latency"),
+    # upset target and double errors
+    # scrubber collisions
+    # quarantine, rebuild and audit
+    # pointer copies
 ]
+
+# cases that apply to one build only, with the reason
+ONLY = {}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
 KNOWN = {}
@@ -199,6 +206,8 @@ def simulations(request):
 def cases():
     for variant in VARIANTS:
         for module, testcase in CASES:
+            if testcase in ONLY and variant not in ONLY[testcase][0]:
+                continue
             marks = []
             reason = KNOWN.get((variant, testcase)) or KNOWN.get(("*", testcase))
             if reason:

@@ -45,6 +45,9 @@ interface khb_bank_if;
   logic quarantined;
   logic sweeping;
 
+  // accounting audit
+  logic [ENTRY_W:0] free_count;
+
   modport bank(
       output in_service,
       output has_free,
@@ -78,7 +81,8 @@ interface khb_bank_if;
       input scrub_rebuild,
       input scrub_quarantine,
       output quarantined,
-      output sweeping
+      output sweeping,
+      output free_count
   );
 
   modport admission(
@@ -126,7 +130,8 @@ interface khb_bank_if;
       output scrub_rebuild,
       output scrub_quarantine,
       input quarantined,
-      input sweeping
+      input sweeping,
+      input free_count
   );
 
 endinterface

@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/khb_top.sv" -match "*'next_config'*"
 
 // only the scrubber writes back corrected index codewords, and the lite build places no scrubber
 lint_off -rule UNUSEDSIGNAL -file "*rtl/interfaces/khb_index_if.sv" -match "*'read_corrected'*"
+
+// the free count is read by the scrubber's accounting audit only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/interfaces/khb_bank_if.sv" -match "*'free_count'*"
