@@ -5,6 +5,7 @@ rtl/interfaces/khb_index_if.sv
 rtl/interfaces/khb_stream_if.sv
 rtl/interfaces/khb_timebase_if.sv
 rtl/interfaces/khb_usage_if.sv
+rtl/interfaces/khb_audit_if.sv
 rtl/common/khb_coded_reg.sv
 rtl/common/khb_fifo.sv
 rtl/common/khb_ram_1p.sv
