@@ -1,14 +1,28 @@
 package khb_pkg;
 
   // block sizes
+`ifdef KHB_PROOF_SIZE
+  // formal harness size, with the reserves of all columns still equal to one bank
+  localparam int NUM_BANKS = 2;
+  localparam int BANK_DEPTH = 16;
+  localparam int NUM_SLOTS = 32;
+  localparam int RESERVE = 1;
+  localparam int LATENCY_MAX = 20;
+  localparam int LATENCY_RESET = 8;
+`else
+  localparam int NUM_BANKS = 4;
+  localparam int BANK_DEPTH = 1024;
+  localparam int NUM_SLOTS = 512;
+  localparam int RESERVE = 64;
+  localparam int LATENCY_MAX = 500;
+  localparam int LATENCY_RESET = 100;
+`endif
+
   localparam int NUM_COLUMNS = 16;
   localparam int COLUMN_W = $clog2(NUM_COLUMNS);
-  localparam int NUM_BANKS = 4;
   localparam int BANK_W = $clog2(NUM_BANKS);
-  localparam int BANK_DEPTH = 1024;
   localparam int ENTRY_W = $clog2(BANK_DEPTH);
   localparam int TOTAL_ENTRIES = NUM_BANKS * BANK_DEPTH;
-  localparam int NUM_SLOTS = 512;
   localparam int CROSSING_W = $clog2(NUM_SLOTS);
   localparam int TRIGGER_DEPTH = 32;
   localparam int TRIGGER_INDEX_W = $clog2(TRIGGER_DEPTH);
@@ -22,8 +36,6 @@ package khb_pkg;
   localparam int PHASE_W = $clog2(PHASES);
   localparam int SETTLE_PHASE = 5;
   localparam int LATENCY_MIN = 4;
-  localparam int LATENCY_MAX = 500;
-  localparam int LATENCY_RESET = 100;
   localparam int WINDOW_MAX = 4;
   localparam int WINDOW_W = $clog2(WINDOW_MAX);
   localparam int SLOT_DEADLINE = NUM_SLOTS - 4;
@@ -37,7 +49,6 @@ package khb_pkg;
   localparam int REPLY_DEPTH = 4;
 
   // admission accounting
-  localparam int RESERVE = 64;
   localparam int POOL = TOTAL_ENTRIES - NUM_COLUMNS * RESERVE;
   localparam int USAGE_W = $clog2(TOTAL_ENTRIES + 1);
   localparam int QUOTA_W = USAGE_W;
