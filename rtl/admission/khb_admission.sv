@@ -9,6 +9,7 @@ module khb_admission
     khb_index_if.client index_bus,
     khb_bank_if.admission bank_bus[NUM_BANKS],
     khb_usage_if.admission usage_bus,
+    khb_audit_if.admission audit_bus,
     output logic [NUM_COLUMNS-1:0] refused,
     output logic [NUM_COLUMNS-1:0] late,
     output logic state_corrected,
@@ -260,6 +261,9 @@ module khb_admission
       .release_valid(release_valid),
       .release_group(release_group),
       .release_amount(release_amount),
+      .reload_valid(audit_bus.reload_valid),
+      .reload_column(audit_bus.reload_column),
+      .reload_value(audit_bus.reload_value),
       .usage(usage),
       .shared(shared),
       .corrected(state_corrected),
@@ -381,6 +385,15 @@ module khb_admission
       end
     end
   end
+
+  // accounting audit
+  assign audit_bus.usage = usage;
+  assign audit_bus.shared = shared;
+  assign audit_bus.prefetch_count = bank_prefetch_count;
+  assign audit_bus.take = stage3_admit;
+  assign audit_bus.take_column = stage3_column;
+  assign audit_bus.take_bank = stage3_bank;
+  assign audit_bus.take_slot = stage3_slot;
 
   always_comb begin
     refused = '0;

@@ -8,6 +8,9 @@ module khb_admission_usage
     input logic release_valid,
     input logic [RELEASE_GROUP_W-1:0] release_group,
     input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount,
+    input logic reload_valid,
+    input logic [COLUMN_W-1:0] reload_column,
+    input logic [USAGE_W-1:0] reload_value,
     output logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     output logic [USAGE_W-1:0] shared,
     output logic corrected,
@@ -20,6 +23,39 @@ module khb_admission_usage
   function automatic logic [USAGE_W-1:0] above_reserve(input logic [USAGE_W-1:0] value);
     return (value > USAGE_W'(RESERVE)) ? value - USAGE_W'(RESERVE) : '0;
   endfunction
+
+  // reloaded column
+  logic [NUM_COLUMNS-1:0] reload_hit;
+  logic [NUM_COLUMNS-1:0] admitted_last;
+  logic [USAGE_W-1:0] reload_base;
+  logic [USAGE_W-1:0] reload_old;
+  logic [USAGE_W-1:0] shared_base;
+  logic [NUM_COLUMNS-1:0][USAGE_W-1:0] base;
+
+  // The audit value lacks the admission decided in the previous cycle, which it sees only
+  // from the write stage, so that admission is added back here.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admitted_last <= '0;
+    end else begin
+      admitted_last <= increment ? increment_hit : '0;
+    end
+  end
+
+  assign reload_hit = reload_valid ? NUM_COLUMNS'(1) << reload_column : '0;
+  assign reload_base = admitted_last[reload_column] ? reload_value + 1'b1 : reload_value;
+  assign reload_old = usage[reload_column];
+  assign shared_base = reload_valid ? shared + above_reserve(
+      reload_base
+  ) - above_reserve(
+      reload_old
+  ) : shared;
+
+  always_comb begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      base[column] = reload_hit[column] ? reload_base : usage[column];
+    end
+  end
 
   // per-column release amounts
   logic [NUM_COLUMNS-1:0][SLOT_COUNT_W-1:0] amount;
@@ -42,13 +78,14 @@ module khb_admission_usage
   // release and admission of one column merge in the same cycle
   always_comb begin
     for (int column = 0; column < NUM_COLUMNS; column++) begin
-      released[column] = (usage[column] > USAGE_W'(amount[column])) ?
-          usage[column] - USAGE_W'(amount[column]) : '0;
+      released[column] = (base[column] > USAGE_W'(amount[column])) ?
+          base[column] - USAGE_W'(amount[column]) : '0;
       released_plus[column] = released[column] + 1'b1;
       released_above[column] = released[column] >= USAGE_W'(RESERVE);
       usage_next[column] = (increment && increment_hit[column]) ?
           released_plus[column] : released[column];
-      usage_load[column] = amount[column] != '0 || (increment && increment_hit[column]);
+      usage_load[column] = amount[column] != '0 || (increment && increment_hit[column]) ||
+          reload_hit[column];
     end
   end
 
@@ -64,7 +101,7 @@ module khb_admission_usage
   always_comb begin
     shared_drop = '0;
     for (int member = 0; member < RELEASE_GROUP; member++) begin
-      group_usage[member] = usage[{release_group, RELEASE_GROUP_W'(member)}];
+      group_usage[member] = base[{release_group, RELEASE_GROUP_W'(member)}];
       if (!release_valid) begin
         group_drop[member] = '0;
       end else if (above_reserve(group_usage[member]) < USAGE_W'(release_amount[member])) begin
@@ -78,7 +115,7 @@ module khb_admission_usage
 
   // the late admission only picks between two sums formed ahead of it
   assign shared_bump = increment && (increment_hit & released_above) != '0;
-  assign shared_less = shared - USAGE_W'(shared_drop);
+  assign shared_less = shared_base - USAGE_W'(shared_drop);
   assign shared_less_plus = shared_less + 1'b1;
   assign shared_next = shared_bump ? shared_less_plus : shared_less;
 
@@ -108,7 +145,7 @@ module khb_admission_usage
   ) u_shared (
       .clk(clk),
       .rst_n(rst_n),
-      .load(increment || release_valid),
+      .load(increment || release_valid || reload_valid),
       .next(shared_next),
       .value(shared),
       .corrected(counter_corrected[NUM_COLUMNS]),

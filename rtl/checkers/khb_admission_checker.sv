@@ -23,7 +23,6 @@ module khb_admission_checker
     input logic index_write_request,
     input logic [NUM_BANKS-1:0] append_valid,
     input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
-    input logic [USAGE_W-1:0] shared,
     input logic state_uncorrectable,
     input logic decide_open,
     input logic [COLUMN_W-1:0] decide_column,
@@ -35,7 +34,19 @@ module khb_admission_checker
     input logic [NUM_COLUMNS-1:0] late,
     input logic release_valid,
     input logic [RELEASE_GROUP_W-1:0] release_group,
-    input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount
+    input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount,
+    input logic [BANK_W-1:0] decide_bank,
+    input logic [CROSSING_W-1:0] decide_slot,
+    input logic audit_take,
+    input logic [COLUMN_W-1:0] audit_take_column,
+    input logic [BANK_W-1:0] audit_take_bank,
+    input logic [CROSSING_W-1:0] audit_take_slot,
+    input logic [NUM_BANKS-1:0][PREFETCH_W-1:0] audit_prefetch_count,
+    input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] audit_usage,
+    input logic [USAGE_W-1:0] audit_shared,
+    input logic reload_valid,
+    input logic [COLUMN_W-1:0] reload_column,
+    input logic [USAGE_W-1:0] reload_value
 );
 
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
@@ -52,19 +63,37 @@ module khb_admission_checker
     end
   end
 
-  // usage from admissions and releases alone
+  // A reload value stands for the column before the admission decided in the previous cycle,
+  // so the model adds that admission back.
+  logic admitted_before;
+  logic [COLUMN_W-1:0] admitted_column;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admitted_before <= 1'b0;
+    end else begin
+      admitted_before <= admit;
+    end
+    admitted_column <= decide_column;
+  end
+
+  // usage from admissions, releases and reloads alone
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_model;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_model_next;
 
   always_comb begin
     for (int column = 0; column < NUM_COLUMNS; column++) begin
       logic [SLOT_COUNT_W-1:0] amount;
+      logic [USAGE_W-1:0] start;
+      start = usage_model[column];
+      if (reload_valid && int'(reload_column) == column) begin
+        start = reload_value + USAGE_W'(admitted_before && int'(admitted_column) == column);
+      end
       amount = '0;
       if (release_valid && int'(release_group) == column / RELEASE_GROUP) begin
         amount = release_amount[column%RELEASE_GROUP];
       end
-      usage_model_next[column] = (usage_model[column] > USAGE_W'(amount)) ?
-          usage_model[column] - USAGE_W'(amount) : '0;
+      usage_model_next[column] = (start > USAGE_W'(amount)) ? start - USAGE_W'(amount) : '0;
       if (admit && int'(decide_column) == column) begin
         usage_model_next[column] = usage_model_next[column] + 1'b1;
       end
@@ -91,10 +120,11 @@ module khb_admission_checker
   end
 
   usage_follows_updates :
-  assert property (@(posedge clk) disable iff (!rst_n || state_lost) usage == usage_model);
+  assert property (@(posedge clk) disable iff (!rst_n || state_lost) audit_usage == usage_model);
 
   shared_is_sum_above_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n || state_lost) int'(shared) == shared_sum);
+  assert property (@(posedge clk) disable iff (!rst_n || state_lost)
+      int'(audit_shared) == shared_sum);
 
   // decision
   usage_below_quota_at_admission :
@@ -152,7 +182,24 @@ module khb_admission_checker
   one_append :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(append_valid));
 
+  // audit take in the cycle of the index write and the append
+  take_published_at_write :
+  assert property (@(posedge clk) disable iff (!rst_n) audit_take == $past(admit));
+
+  take_names_its_record :
+  assert property (@(posedge clk) disable iff (!rst_n) audit_take |-> audit_take_column == $past(
+      decide_column
+  ) && audit_take_bank == $past(
+      decide_bank
+  ) && audit_take_slot == $past(
+      decide_slot
+  ) && index_write_request && append_valid[audit_take_bank]);
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    prefetch_covers_reservations :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_in_service[bank] |-> audit_prefetch_count[bank] >= reserved[bank]);
+
     append_holds_reservation :
     assert property (@(posedge clk) disable iff (!rst_n) append_valid[bank] |-> $past(
         take && reservation_valid && reservation_bank == BANK_W'(bank), 3
@@ -166,4 +213,17 @@ module khb_admission_checker
 
 endmodule
 
-bind khb_admission khb_admission_checker u_checker (.*);
+bind khb_admission khb_admission_checker u_checker (
+    .*,
+    .decide_slot(stage2.entry.record.stamp),
+    .audit_take(audit_bus.take),
+    .audit_take_column(audit_bus.take_column),
+    .audit_take_bank(audit_bus.take_bank),
+    .audit_take_slot(audit_bus.take_slot),
+    .audit_prefetch_count(audit_bus.prefetch_count),
+    .audit_usage(audit_bus.usage),
+    .audit_shared(audit_bus.shared),
+    .reload_valid(audit_bus.reload_valid),
+    .reload_column(audit_bus.reload_column),
+    .reload_value(audit_bus.reload_value)
+);

@@ -14,7 +14,18 @@ module khb_release_checker
     input logic [CROSSING_W-1:0] expiry_ptr,
     input logic [CROSSING_W-1:0] trigger_ptr,
     input logic usage_valid,
-    input logic [RELEASE_GROUP_W-1:0] usage_group
+    input logic [RELEASE_GROUP_W-1:0] usage_group,
+    input slot_t read_data,
+    input slot_select_t read_uncorrectable,
+    input logic [NUM_BANKS-1:0] splice_valid,
+    input logic audit_clear,
+    input logic [CROSSING_W-1:0] audit_slot,
+    input logic audit_lost,
+    input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] audit_list_count,
+    input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] audit_splice_count,
+    input logic return_valid,
+    input logic [RELEASE_GROUP_W-1:0] return_group,
+    input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] return_amount
 );
 
   // The simulator can see a clock edge at time zero, before the testbench drives reset, so
@@ -88,6 +99,51 @@ module khb_release_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       usage_valid && usage_group != '0 |-> usage_before);
 
+  // what the audit sees of a release
+  logic unused_read;
+
+  assign unused_read = ^{read_data.drop_mask, read_uncorrectable.list, read_uncorrectable.drop_mask};
+
+  column_counts_t read_counts;
+  logic read_lost;
+  logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] read_lists;
+
+  always_ff @(posedge clk) begin
+    if (data_stage) begin
+      read_counts <= read_data.column_count;
+      read_lost   <= read_uncorrectable.column_count;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        read_lists[bank] <= read_data.list[bank].count;
+      end
+    end
+  end
+
+  audit_clear_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) audit_clear == write_request);
+
+  audit_clear_of_written_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      audit_clear |-> audit_slot == write_slot);
+
+  audit_clear_names_lists :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      audit_clear |-> audit_lost == read_lost && audit_list_count == read_lists);
+
+  return_starts_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      audit_clear |-> return_valid == !audit_lost && return_group == '0);
+
+  return_of_read_counts :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      return_valid |-> return_amount == read_counts[int'(return_group)*RELEASE_GROUP+:RELEASE_GROUP]);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    splice_count_while_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        audit_splice_count[bank] != '0 |->
+        splice_valid[bank] && audit_splice_count[bank] == read_lists[bank]);
+  end
+
 endmodule
 
 bind khb_release khb_release_checker u_checker (
@@ -104,5 +160,16 @@ bind khb_release khb_release_checker u_checker (
     .expiry_ptr(time_bus.expiry_ptr),
     .trigger_ptr(time_bus.trigger_ptr),
     .usage_valid(usage_bus.release_valid),
-    .usage_group(usage_bus.release_group)
+    .usage_group(usage_bus.release_group),
+    .read_data(index_bus.read_data),
+    .read_uncorrectable(index_bus.read_uncorrectable),
+    .splice_valid(splice_pending),
+    .audit_clear(audit_bus.release_clear),
+    .audit_slot(audit_bus.release_slot),
+    .audit_lost(audit_bus.release_lost),
+    .audit_list_count(audit_bus.release_list_count),
+    .audit_splice_count(audit_bus.splice_count),
+    .return_valid(audit_bus.return_valid),
+    .return_group(audit_bus.return_group),
+    .return_amount(audit_bus.return_amount)
 );

@@ -8,6 +8,7 @@ module khb_release
     khb_index_if.client index_bus,
     khb_bank_if.releaser bank_bus[NUM_BANKS],
     khb_usage_if.releaser usage_bus,
+    khb_audit_if.releaser audit_bus,
     khb_gate_if.releaser gate_bus
 );
 
@@ -29,6 +30,7 @@ module khb_release
   // slot contents, captured with the read data
   list_t [NUM_BANKS-1:0] lists;
   column_counts_t counts;
+  logic counts_lost;
   logic [NUM_BANKS-1:0] splice_wanted;
   logic [NUM_BANKS-1:0] quarantine_wanted;
 
@@ -99,8 +101,9 @@ module khb_release
 
   always_ff @(posedge clk) begin
     if (data_stage) begin
-      lists  <= index_bus.read_data.list;
+      lists <= index_bus.read_data.list;
       counts <= index_bus.read_data.column_count;
+      counts_lost <= index_bus.read_uncorrectable.column_count;
     end
   end
 
@@ -163,6 +166,19 @@ module khb_release
     for (int column = 0; column < RELEASE_GROUP; column++) begin
       usage_bus.release_amount[column] = counts[int'(usage_group)*RELEASE_GROUP+column];
     end
+  end
+
+  // accounting audit
+  assign audit_bus.release_clear = clear_stage;
+  assign audit_bus.release_slot  = clear_crossing;
+  assign audit_bus.release_lost  = counts_lost;
+  assign audit_bus.return_valid  = usage_active;
+  assign audit_bus.return_group  = usage_group;
+  assign audit_bus.return_amount = usage_bus.release_amount;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_audit
+    assign audit_bus.release_list_count[bank] = lists[bank].count;
+    assign audit_bus.splice_count[bank] = splice_pending[bank] ? lists[bank].count : '0;
   end
 
 endmodule

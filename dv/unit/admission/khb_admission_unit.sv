@@ -101,6 +101,7 @@ module khb_admission_unit
   khb_index_if scrub_index ();
   khb_bank_if bank_bus[NUM_BANKS] ();
   khb_usage_if usage_bus ();
+  khb_audit_if audit_bus ();
 
   config_t active_config;
 
@@ -226,7 +227,12 @@ module khb_admission_unit
     assign bank_bus[bank].scrub_link = 1'b0;
     assign bank_bus[bank].scrub_entry = '0;
     assign bank_bus[bank].scrub_rebuild = 1'b0;
+    assign bank_bus[bank].scrub_quarantine = 1'b0;
   end
+
+  assign audit_bus.reload_valid = 1'b0;
+  assign audit_bus.reload_column = '0;
+  assign audit_bus.reload_value = '0;
 
   khb_admission u_admission (
       .clk(clk),
@@ -237,6 +243,7 @@ module khb_admission_unit
       .index_bus(admission_index),
       .bank_bus(bank_bus),
       .usage_bus(usage_bus),
+      .audit_bus(audit_bus),
       .refused(refused),
       .late(late),
       .state_corrected(state_corrected),

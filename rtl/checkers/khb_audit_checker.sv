@@ -1,0 +1,190 @@
+module khb_audit_checker
+  import khb_pkg::*;
+#(
+    localparam int PREFETCH_W = 2,
+    localparam int POSITION_W = CROSSING_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic slot_valid,
+    input logic [CROSSING_W-1:0] slot_index,
+    input logic slot_counts_bad,
+    input logic pass_hold,
+    input logic walking,
+    input logic scanning,
+    input logic trusted,
+    input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
+    input logic [USAGE_W-1:0] shared,
+    input logic [NUM_BANKS-1:0][PREFETCH_W-1:0] prefetch_count,
+    input logic take,
+    input logic [BANK_W-1:0] take_bank,
+    input logic release_clear,
+    input logic [CROSSING_W-1:0] release_slot,
+    input logic release_lost,
+    input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] release_list_count,
+    input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] splice_count,
+    input logic return_valid,
+    input logic [RELEASE_GROUP_W-1:0] return_group,
+    input logic reload_valid,
+    input logic [NUM_BANKS-1:0][ENTRY_W:0] free_count,
+    input logic [NUM_BANKS-1:0] bank_quarantined,
+    input logic [NUM_BANKS-1:0] bank_sweeping,
+    input logic [NUM_BANKS-1:0] bank_mismatch
+);
+
+  localparam int COUNT_W = POSITION_W;
+
+  // own view of the pass
+  logic [POSITION_W-1:0] walked;
+  logic in_order;
+  logic [COUNT_W-1:0] unknown_met;
+  logic [COUNT_W-1:0] lost_after_walk;
+  logic pass_start;
+
+  assign pass_start = slot_valid && slot_index == '0 && !pass_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pass_start) begin
+      walked <= POSITION_W'(pass_start);
+      in_order <= 1'b1;
+      unknown_met <= COUNT_W'(pass_start && slot_counts_bad);
+      lost_after_walk <= '0;
+    end else begin
+      if (slot_valid) begin
+        walked <= walked + 1'b1;
+        in_order <= in_order && POSITION_W'(slot_index) == walked;
+        unknown_met <= unknown_met + COUNT_W'(slot_counts_bad);
+      end
+      if (release_clear && release_lost && POSITION_W'(release_slot) < walked) begin
+        lost_after_walk <= lost_after_walk + 1'b1;
+      end
+    end
+  end
+
+  // Reloads are expected only after a slot's column counts were lost. Upsets in the usage
+  // counters themselves are not seen here.
+  logic counts_lost_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counts_lost_seen <= 1'b0;
+    end else if ((release_clear && release_lost) || (slot_valid && slot_counts_bad)) begin
+      counts_lost_seen <= 1'b1;
+    end
+  end
+
+  walker_holds_between_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && pass_hold |-> walking);
+
+  return_starts_with_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_valid && return_group == '0 |-> release_clear && !release_lost);
+
+  reload_from_trusted_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) reload_valid |-> $past(scanning && trusted));
+
+  reload_after_whole_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reload_valid |-> walked == POSITION_W'(NUM_SLOTS) && in_order &&
+      unknown_met == lost_after_walk);
+
+  no_reload_without_lost_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) reload_valid |-> counts_lost_seen);
+
+  int shared_sum;
+
+  always_comb begin
+    shared_sum = 0;
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      if (int'(usage[column]) > RESERVE) begin
+        shared_sum += int'(usage[column]) - RESERVE;
+      end
+    end
+  end
+
+  shared_exact_after_reload :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      reload_valid
+  ) |-> int'(shared) == shared_sum);
+
+  // Entries of a bank counted from appends and releases alone, from the end of its last sweep.
+  // A release clears its slot one cycle before its lists leave this count.
+  logic [NUM_BANKS-1:0][USAGE_W-1:0] live;
+  logic [NUM_BANKS-1:0] live_known;
+  logic [NUM_BANKS-1:0] sweeping_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      live_known <= '0;
+      sweeping_before <= '0;
+    end else begin
+      sweeping_before <= bank_sweeping;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        live[bank] <= live[bank] + USAGE_W'(take && take_bank == BANK_W'(bank)) -
+            (release_clear ? USAGE_W'(release_list_count[bank]) : '0);
+        if (bank_quarantined[bank] || bank_sweeping[bank]) begin
+          live_known[bank] <= 1'b0;
+        end
+        if (sweeping_before[bank] && !bank_sweeping[bank]) begin
+          live[bank] <= USAGE_W'(take && take_bank == BANK_W'(bank));
+          live_known[bank] <= !bank_quarantined[bank];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [USAGE_W-1:0] total;
+
+    assign total = USAGE_W'(free_count[bank]) + USAGE_W'(prefetch_count[bank]) +
+        USAGE_W'(splice_count[bank]) + live[bank];
+
+    entries_accounted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_known[bank] && !bank_quarantined[bank] && !bank_sweeping[bank] && !release_clear |->
+        total == USAGE_W'(BANK_DEPTH));
+
+    mismatch_in_service :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_mismatch[bank] |-> !$past(
+        bank_quarantined[bank]
+    ) && !$past(
+        bank_sweeping[bank]
+    ));
+
+    mismatch_only_when_unaccounted :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_mismatch[bank] |-> !$past(
+        live_known[bank]
+    ));
+  end
+
+endmodule
+
+bind khb_scrub_audit khb_audit_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_valid(slot_valid),
+    .slot_index(slot_index),
+    .slot_counts_bad(slot_uncorrectable.column_count),
+    .pass_hold(pass_hold),
+    .walking(state == AUDIT_WALK),
+    .scanning(state == AUDIT_SCAN),
+    .trusted(trusted),
+    .usage(audit_bus.usage),
+    .shared(audit_bus.shared),
+    .prefetch_count(audit_bus.prefetch_count),
+    .take(audit_bus.take),
+    .take_bank(audit_bus.take_bank),
+    .release_clear(audit_bus.release_clear),
+    .release_slot(audit_bus.release_slot),
+    .release_lost(audit_bus.release_lost),
+    .release_list_count(audit_bus.release_list_count),
+    .splice_count(audit_bus.splice_count),
+    .return_valid(audit_bus.return_valid),
+    .return_group(audit_bus.return_group),
+    .reload_valid(audit_bus.reload_valid),
+    .free_count(free_count),
+    .bank_quarantined(bank_quarantined),
+    .bank_sweeping(bank_sweeping),
+    .bank_mismatch(bank_mismatch)
+);
