@@ -540,11 +540,14 @@ quota, pool, threshold or count cap             not stored, REFUSED[c], drop bit
 slot list or column-count word uncorrectable    not stored, REFUSED[c], drop bit, bank quarantined for a list word
 record sent without a credit                    dropped, PROTOCOL_ERRORS, STATUS bit 1
 trigger not ready, queue full or second         TRIGGERS_LOST, trigger_lost flag in the next summary
-single-bit error in any protected word          corrected in the output, CORRECTED[i] once for every read of the word
-uncorrectable data word                         record sent with its flag, summary flag, UNCORRECTABLE[b], no quarantine
+single-bit error in any protected word          corrected in the output, CORRECTED[i] once for every read of the word, scrub reads included. A walker has the word rewritten.
+uncorrectable data word                         record sent with its flag, summary flag, UNCORRECTABLE[b], no quarantine. A scrub read counts it and keeps the stored bits.
 uncorrectable link word (any read or pop)       record not sent, walk of that bank stops, truncation bits for the records not copied, summary flag, bank quarantined, UNCORRECTABLE[4+b]
+uncorrectable link word found by a scrub read   bank quarantined, UNCORRECTABLE[4+b], stored bits kept
+uncorrectable slot codeword found by a scrub    not rewritten, UNCORRECTABLE[8], bank b quarantined for a list codeword of bank b
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
 uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11]
+quarantined bank in the default build           rebuilt once every crossing open at the quarantine is released
 uncorrectable column counts at release          usage of that slot is not returned
 uncorrectable event buffer word                 record word flag, UNCORRECTABLE[9]
 uncorrectable run descriptor                    no records of that crossing, all truncation bits, summary flag, UNCORRECTABLE[9]
@@ -581,7 +584,15 @@ trigger on a crossing as it expires               the crossing is not released b
 second trigger while the trigger pointer holds    lost, because the trigger pointer still names the same crossing
 trigger while the queue frees an entry            accepted or lost, as given under Trigger protocol
 admission and release of one column in one cycle  both take effect, and usage and shared never miss an update. A take in cycle t sees every return issued up to cycle t+1, as given under Usage return.
-scrub write-back and append to one word           the write-back is dropped because the word was written after the scrub read. With no scrubber placed this cannot occur.
+scrub write-back and append to one word           the write-back is dropped because the word was written after the scrub read, and the appended word stays
+scrub write-back and splice onto the word         the write-back is dropped and the new link of the free-list tail stays
+scrub write-back and relink sweep of the word     the write-back is dropped and the swept word stays
+scrub correction and read of one word             both reads are decoded and counted, the read's output is corrected, and the write-back goes ahead
+scrub correction and release of the word's list   the write-back goes ahead, because a splice moves the list onto the free list without changing its words
+index write-back and another write of the slot    codewords written after the scrub read keep the newer value, and only the others are written back
+scrub and any other request on one port           the other request is served and the scrub waits
+second fault in a bank waiting for its rebuild    the bank is rebuilt once, after the crossing noted at the first fault is released
+fault in a bank during its relink sweep           no effect, because the sweep rewrites every word
 both channels want the link                       event first, service at least one word in eight
 credit return and word on one channel             both counted, so a return at a count of 8 is kept when a word of that channel is sent in the same cycle
 quota change while the pool is full               in force from the next boundary. Entries above a lowered quota are kept, and the column is refused until its usage falls below the quota. A raised quota still meets the pool and threshold test.
@@ -594,12 +605,215 @@ W1C write and a new error in one cycle            the bit stays set
 Scrubber
 --------
 
-The SCRUBBER build option currently places no scrubber unit. The scrub ports
-of the banks and the index are idle, no walker reads or rewrites a word, no
-audit of the usage counts runs, and SCRUB_INTERVAL is stored but has no effect.
-Single errors are corrected only on the way out and in read-modify-writes, and
-a quarantined bank stays out of service until reset. With TRIPLICATE off every
-triplicated register is a single copy and POINTER_DISAGREEMENTS stays zero.
+The scrubber reads every word of the bank data RAMs, the bank link RAMs and
+the crossing index in slots that their owners leave idle, and has every single
+error it finds rewritten. It also returns a quarantined bank to service once no
+list can refer to it. It is placed when SCRUBBER is 1.
+
+Walkers
+~~~~~~~
+
+Nine walkers run independently. Each reads its memory in address order and
+starts again at address 0 after the last one.
+
+===================== ========== ================================================
+walker                steps      one step
+===================== ========== ================================================
+data walker, bank b   1,024      data scrub of one entry on the data port of bank b
+link walker, bank b   1,024      link scrub of one entry on the link port of bank b
+index walker          512        read of one slot, all six codewords together
+===================== ========== ================================================
+
+A walker takes at most one step in any SCRUB_INTERVAL cycles of the active
+configuration. The values 0 and 1 both allow a step in every cycle. The walkers
+start when ``ready`` rises and start again at address 0 after every reset. The
+index walker does not start a pass at slot 0 while the accounting audit holds
+it back.
+
+A bank accepts a scrub only in a cycle that release, append, read, free-list
+prefetch, the relink sweep and a pending scrub write-back leave free on that
+port. The data and link walkers of one bank share the bank's scrub request.
+When both are due, the request alternates between them every cycle, so that
+neither waits for the other while the bank is idle. The index serves the
+scrubber only in a cycle that admission, release and the crossing reader leave
+unused, as described under Usage return.
+
+A pass of N steps ends within N × max(1, SCRUB_INTERVAL) cycles in which the
+walker was not refused, with N from the table above. A cycle in which the walker
+is due but not served, or held back at slot 0, does not count. On an idle bank
+both walkers are due in every cycle at interval 0, so each of their passes
+takes 2,048 cycles.
+
+Write-back
+~~~~~~~~~~
+
+A scrub read is decoded like any other read of the word. A bank word with a
+single error is written back corrected, through the port of the word, in the
+first cycle that the port is free. The write-back is dropped when the word has
+been written after the scrub read, by an append, a splice onto the free-list
+tail or the relink sweep.
+
+The index presents the slot two cycles after the grant, with every write up to
+that cycle merged in. Exactly three cycles after the grant the scrubber writes
+back the codewords that were presented as corrected and not uncorrectable,
+with the data it was presented. A codeword written by another client after the
+scrub read is never presented as corrected, so a newer write is never undone.
+
+A word that decoded as uncorrectable is never written back. Its stored bits
+are kept, and its error action is taken as for any other read.
+
+Every scrub read is counted like any other read. A single error found by a
+walker adds one to CORRECTED[i], and an uncorrectable word one to
+UNCORRECTABLE[i], for each scrub read of the word. A write-back is not counted.
+An index scrub read counts each codeword of the slot on its own.
+
+Quarantine and rebuild
+~~~~~~~~~~~~~~~~~~~~~~
+
+A bank is quarantined by any of these faults:
+
+========================================= ==========================================
+fault                                     found by
+========================================= ==========================================
+uncorrectable link word                   crossing reader, free-list pop or link walker
+uncorrectable list codeword of the bank   admission, release, crossing reader or index walker
+uncorrectable free-list register          the bank itself
+free count that differs from the lists    accounting audit
+========================================= ==========================================
+
+An uncorrectable list codeword of bank b that the index walker is presented
+quarantines bank b two cycles after the presentation.
+
+In the first cycle in which the scrubber sees bank b quarantined, it notes the
+write pointer w. Admission places no record in a quarantined bank, so every
+entry of the bank belongs to a crossing up to w. The scrubber waits until w has
+been released, which holds once off(w) > off(write), and then starts the relink
+sweep of the bank. The sweep writes every data and link word of the bank with a
+valid codeword and links all 1,024 entries into its free list. It takes 1,024
+cycles, plus one for every cycle in which an append or a read of the bank takes
+its ports. When it ends the bank is in service with 1,024 free entries, its
+STATUS bit clears and the pool capacity grows by 1,024 again.
+
+A bank is therefore out of service for about L + 2 crossings and the sweep,
+with L the latency in force. ``ready`` stays high during the sweep, and the
+rest of the block keeps working.
+
+Further faults in a bank that waits change nothing. The noted crossing stays
+and the bank is rebuilt once. A fault during the sweep is ignored, because the
+sweep rewrites every word, and a fault after the sweep starts a new quarantine.
+Each bank is rebuilt on its own, and any number of banks can wait or sweep at
+the same time.
+
+A reset during a rebuild ends it. As after every reset, all banks run the
+relink sweep, no bank is quarantined and the walkers start again at address 0
+once ``ready`` rises.
+
+Accounting audit
+~~~~~~~~~~~~~~~~
+
+While the index walker reads the 512 slots in order, the audit adds up what
+the index says is held. For every column it sums the 16 column counts of the
+slots, and for every bank it sums the count of that bank's list in each slot.
+A released slot and a slot that was never used hold zeros. An admission or a
+release of a slot that the walker has already read in the pass is added to or
+taken from the sums in the cycle it is written, so at the end of the pass the
+sums are what the usage counters and the banks must hold at that moment. An
+event on a slot that the walker reads later is already in what it reads.
+
+A pass starts when the walker reads slot 0 and the audit is idle. From then on
+the walker does not start another pass until the audit has finished. The audit
+waits four cycles after the last slot, checks the free counts in the next cycle
+in which release does not clear a slot, and then compares the 16 usage sums
+with the usage counters, one column per cycle. A pass therefore adds about 21
+cycles to the 512 walker steps.
+
+Trusted pass
+^^^^^^^^^^^^
+
+The sums of a pass are used only when all of these hold:
+
+* The slots came in the order 0 to 511, and no slot was read outside the pass.
+* Every slot whose column-count codeword was uncorrectable when the walker read
+  it was released later in the same pass, and there were at most four such
+  slots.
+* No slot that the walker read with good column counts was released later in
+  the pass with uncorrectable column counts.
+* No column sum fell below zero or rose above 4,096.
+
+A slot with uncorrectable column counts is left out of the sums. Its release
+returns nothing to the usage counters, so once it is released after the walker
+read it the slot adds nothing to either side, and the pass is still trusted.
+
+Usage reload
+^^^^^^^^^^^^
+
+In a trusted pass, a column whose usage counter differs from its sum is
+reloaded with the sum. The reload is applied in one cycle together with any
+admission and usage return of that column in the same cycle, so no update is
+lost. The shared count is changed in the same cycle by the difference between
+the new and the old usage above the reserve of 64, so it stays equal to the sum
+over columns of usage above the reserve. A column that matches is not written,
+and an untrusted pass changes nothing. When nothing has been lost, no reload
+takes place.
+
+Usage that a release could not return because the slot's column counts were
+uncorrectable is restored at the end of the first pass that starts after the
+release, at the latest. It is restored at the end of the pass in progress when
+the walker had not yet read that slot, or had read it as uncorrectable. At the
+fastest scrub rate and the loss traffic a pass takes about 1,400 cycles.
+
+Free-count check
+^^^^^^^^^^^^^^^^
+
+Every entry of a bank is in exactly one of these places: the free list, the
+prefetch of free entries, a released list waiting for its splice, or a list of
+the index. At the check the audit therefore requires, for each bank, that the free count,
+the prefetched entries, the entries of released lists waiting for their splice
+and the sum of the bank's list counts add up to exactly 1,024.
+
+A bank that differs is quarantined in the cycle after the check and rebuilt
+like a bank quarantined for any other cause. A bank that was quarantined or
+sweeping at any time during the pass, or whose list codeword was uncorrectable
+in a slot the walker read, is not checked. Such a bank is already out of
+service or is being rebuilt, and its free count is set again by the relink
+sweep. Under any traffic without upsets the check finds no difference.
+
+Upsets that meet before a scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two single flips that land in one word before the walker passes it make a
+double error. With flips at a rate λ per cycle, spread evenly over W words, a
+flip in a word of memory m waits on average T_m/2 for its walker, T_m being
+the pass time of that walker. The expected number of such words in a run of D
+cycles is
+
+.. math::
+
+    E = \frac{\lambda^2 D}{2 W^2} \sum_m W_m T_m
+
+The sum runs over the bank data words (W_m = 4,096, T_m the data pass time),
+the bank link words (4,096, the link pass time) and the index codewords (3,072,
+six per slot, the index pass time), so W = 11,264. For one flip every 200
+cycles over 20,000 crossings, λ = 1/200 and D = 160,000 cycles, so
+
+.. math::
+
+    E = \frac{2 \, (4096 \, T_{data} + 4096 \, T_{link} + 3072 \, T_{index})}{11264^2}
+
+with the pass times in cycles. The formula takes only the walkers as rewriting
+a word. Appends, splices, release clears and index read-modify-writes rewrite
+words as well, so a run sees fewer such words on average.
+
+Lite build
+~~~~~~~~~~
+
+With SCRUBBER set to 0 no walker, audit or rebuild is placed. The scrub ports
+of the banks and the index are idle, and SCRUB_INTERVAL is stored and read back
+but has no effect. Single errors are corrected only on the way out and in
+read-modify-writes. A quarantined bank stays out of service until the next
+reset, and the pool capacity stays 1,024 lower for it. With TRIPLICATE set to 0
+every triplicated register is a single copy and POINTER_DISAGREEMENTS stays
+zero.
 
 Reset
 -----
@@ -687,10 +901,32 @@ Codewords are systematic Hsiao codes with the check bits above the data, and
 the all-zero word is a valid codeword of zero data. One flipped bit in a word is
 corrected and counted, and two are flagged. A pointer copy i is 0, 1 or 2 with
 TRIPLICATE and 0 without it. An upset copy is rewritten from the majority at the
-next edge and counted in POINTER_DISAGREEMENTS for the cycle in which it
-differs.
+next edge. A timebase copy that differs is counted in POINTER_DISAGREEMENTS
+once for every cycle in which any copy of the phase or the three pointers
+differs. A binding copy of a trigger queue entry that differs is counted in
+CORRECTED[10] instead, once for every cycle in which it differs.
 
 The event buffer index is the buffer position modulo 256, and runs are written
 in crossing order around it. The data-error bit is the uncorrectable flag of
 the bank data word as it was copied, and a record word's own uncorrectable flag
 is that bit or an uncorrectable read of the event buffer word.
+
+Tests can read the counters below. A pass counter is 16 bits wide, starts at
+zero after reset and wraps. It counts up in the cycle after its walker was
+granted the last address of its memory, so the cycles between two counts are
+the time of one pass. A meeting counter counts the cycles in which a scrub
+correction on its way to the write-back meets another request on the same word.
+The meeting counters exist only when the checkers are compiled, count from the
+start of the simulation through any reset and saturate at 65,535.
+
+====================================================== ==========================================================
+path below khb_top                                     contents
+====================================================== ==========================================================
+g_scrubber.u_scrubber.g_bank[b].u_data_walker.passes   passes of the data walker of bank b
+g_scrubber.u_scrubber.g_bank[b].u_link_walker.passes   passes of the link walker of bank b
+g_scrubber.u_scrubber.u_index_walker.u_walker.passes   passes of the index walker
+g_bank[b].u_bank.u_checker.read_meetings               corrections met by a read of the entry
+g_bank[b].u_bank.u_checker.append_meetings             corrections met by an append to the entry
+g_bank[b].u_bank.u_checker.splice_meetings             link corrections met by a splice onto the entry
+g_bank[b].u_bank.u_checker.release_meetings            corrections met by the release of a list that starts or ends at the entry
+====================================================== ==========================================================

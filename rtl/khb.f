@@ -21,6 +21,11 @@ rtl/admission/khb_admission_usage.sv
 rtl/index/khb_crossing_index.sv
 rtl/bank/khb_bank.sv
 rtl/release/khb_release.sv
+rtl/scrubber/khb_scrub_audit.sv
+rtl/scrubber/khb_scrub_walker.sv
+rtl/scrubber/khb_scrub_index_walker.sv
+rtl/scrubber/khb_scrub_rebuild.sv
+rtl/scrubber/khb_scrubber.sv
 rtl/matcher/khb_crossing_reader.sv
 rtl/matcher/khb_event_builder.sv
 rtl/matcher/khb_run_table.sv

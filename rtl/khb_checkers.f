@@ -9,3 +9,5 @@ rtl/checkers/khb_regs_checker.sv
 rtl/checkers/khb_release_checker.sv
 rtl/checkers/khb_service_checker.sv
 rtl/checkers/khb_timebase_checker.sv
+rtl/checkers/khb_scrubber_checker.sv
+rtl/checkers/khb_audit_checker.sv

@@ -30,7 +30,28 @@ module khb_bank_checker
     input logic append_due,
     input logic [1:0] scrub_queued,
     input logic scrub2_stays,
-    input logic scrub_queue_leave
+    input logic scrub_queue_leave,
+    input logic [ENTRY_W-1:0] read_entry,
+    input logic [ENTRY_W-1:0] append_entry,
+    input logic [ENTRY_W-1:0] splice_head,
+    input logic [ENTRY_W-1:0] splice_tail,
+    input logic data_write,
+    input logic [ENTRY_W-1:0] data_write_address,
+    input logic link_write,
+    input logic [ENTRY_W-1:0] link_write_address,
+    input logic [ENTRY_W-1:0] scrub_entry,
+    input logic scrub1_valid,
+    input logic scrub1_link,
+    input logic [ENTRY_W-1:0] scrub1_entry,
+    input logic scrub2_valid,
+    input logic scrub2_link,
+    input logic [ENTRY_W-1:0] scrub2_entry,
+    input logic scrub2_corrected,
+    input logic scrub2_uncorrectable,
+    input logic [1:0] scrub_queue_link,
+    input logic [1:0][ENTRY_W-1:0] scrub_queue_entry,
+    input logic [1:0] scrub_queue_corrected,
+    input logic [1:0] scrub_queue_uncorrectable
 );
 
   // The simulator can see a clock edge at time zero, before the testbench drives reset, so
@@ -124,11 +145,137 @@ module khb_bank_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       scrub2_stays && (&scrub_queued) |-> scrub_queue_leave);
 
+  // Each word keeps two flags from its last scrub read on. One is set by any write other than
+  // a write-back, the other by an uncorrectable scrub read.
+  logic data_dirty[DEPTH];
+  logic link_dirty[DEPTH];
+  logic data_bad  [DEPTH];
+  logic link_bad  [DEPTH];
+
+  always @(posedge clk) begin
+    if (scrub_data_grant) begin
+      data_dirty[scrub_entry] <= 1'b0;
+    end
+    if (scrub_link_grant) begin
+      link_dirty[scrub_entry] <= 1'b0;
+    end
+    if (data_write && !writeback_data_grant) begin
+      data_dirty[data_write_address] <= 1'b1;
+    end
+    if (link_write && !writeback_link_grant) begin
+      link_dirty[link_write_address] <= 1'b1;
+    end
+    if (scrub2_valid && !scrub2_link) begin
+      data_bad[scrub2_entry] <= scrub2_uncorrectable;
+    end
+    if (scrub2_valid && scrub2_link) begin
+      link_bad[scrub2_entry] <= scrub2_uncorrectable;
+    end
+  end
+
+  no_write_back_of_uncorrectable_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      writeback_data_grant |-> !data_bad[data_write_address]);
+
+  no_write_back_of_uncorrectable_link :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      writeback_link_grant |-> !link_bad[link_write_address]);
+
+  no_write_back_over_newer_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      writeback_data_grant |-> !data_dirty[data_write_address]);
+
+  no_write_back_over_newer_link :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      writeback_link_grant |-> !link_dirty[link_write_address]);
+
+  // scrub corrections that meet other requests on the same word
+  localparam int MEET_KINDS = 4;
+  localparam int MEET_READ = 0;
+  localparam int MEET_APPEND = 1;
+  localparam int MEET_SPLICE = 2;
+  localparam int MEET_RELEASE = 3;
+  localparam int MEETINGS_W = 16;
+
+  function automatic logic [MEET_KINDS-1:0] meets(input logic [ENTRY_W-1:0] entry,
+                                                  input logic link);
+    logic [MEET_KINDS-1:0] kinds;
+    kinds[MEET_READ] = read_grant && read_entry == entry;
+    kinds[MEET_APPEND] = append_grant && append_entry == entry;
+    kinds[MEET_SPLICE] = link && splice_link_write && free_tail == entry;
+    kinds[MEET_RELEASE] = splice_grant && (splice_head == entry || splice_tail == entry);
+    return kinds;
+  endfunction
+
+  logic [MEET_KINDS-1:0] early_meets;
+  logic [MEET_KINDS-1:0] correction_meets;
+
+  always @(posedge clk) begin
+    early_meets <= scrub1_valid ? meets(scrub1_entry, scrub1_link) : '0;
+  end
+
+  always_comb begin
+    correction_meets = '0;
+    if (scrub2_valid && scrub2_corrected && !scrub2_uncorrectable) begin
+      correction_meets = early_meets | meets(scrub2_entry, scrub2_link);
+    end
+    for (int index = 0; index < 2; index++) begin
+      if (scrub_queued[index] && scrub_queue_corrected[index] &&
+          !scrub_queue_uncorrectable[index]) begin
+        correction_meets = correction_meets |
+            meets(scrub_queue_entry[index], scrub_queue_link[index]);
+      end
+    end
+  end
+
+  correction_meets_read :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) correction_meets[MEET_READ]);
+
+  correction_meets_append :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) correction_meets[MEET_APPEND]);
+
+  correction_meets_splice :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) correction_meets[MEET_SPLICE]);
+
+  correction_meets_release :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      correction_meets[MEET_RELEASE]);
+
+  // Hit counters for tests. They count cycles, survive resets and saturate.
+  logic [MEETINGS_W-1:0] read_meetings  /* verilator public_flat_rd */;
+  logic [MEETINGS_W-1:0] append_meetings  /* verilator public_flat_rd */;
+  logic [MEETINGS_W-1:0] splice_meetings  /* verilator public_flat_rd */;
+  logic [MEETINGS_W-1:0] release_meetings  /* verilator public_flat_rd */;
+
+  initial begin
+    read_meetings = '0;
+    append_meetings = '0;
+    splice_meetings = '0;
+    release_meetings = '0;
+  end
+
+  function automatic logic [MEETINGS_W-1:0] tally(input logic [MEETINGS_W-1:0] count,
+                                                  input logic hit);
+    return (hit && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && reset_seen) begin
+      read_meetings <= tally(read_meetings, correction_meets[MEET_READ]);
+      append_meetings <= tally(append_meetings, correction_meets[MEET_APPEND]);
+      splice_meetings <= tally(splice_meetings, correction_meets[MEET_SPLICE]);
+      release_meetings <= tally(release_meetings, correction_meets[MEET_RELEASE]);
+    end
+  end
+
 endmodule
 
 bind khb_bank khb_bank_checker #(
     .DEPTH(DEPTH)
 ) u_checker (
     .*,
-    .splice_count(splice_list.count)
+    .splice_count(splice_list.count),
+    .splice_head (splice_list.head),
+    .splice_tail (splice_list.tail),
+    .append_entry(append_entries[0])
 );

@@ -44,6 +44,7 @@ module khb_top
   khb_index_if scrub_index ();
   khb_bank_if bank_bus[NUM_BANKS] ();
   khb_usage_if usage_bus ();
+  khb_audit_if audit_bus ();
   khb_gate_if gate_bus ();
   khb_stream_if #(.WIDTH(WORD_W)) event_bus ();
   khb_stream_if #(.WIDTH(WORD_W)) service_bus ();
@@ -64,11 +65,13 @@ module khb_top
   logic [APB_DATA_W-1:0] report_data;
 
   // ready after the relink sweep and the index clear
+  // Ready stays high once it has risen, because a rebuilt bank runs the relink sweep again while
+  // the rest of the block keeps working.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready <= 1'b0;
-    end else begin
-      ready <= !index_clearing && !(|bank_sweeping);
+    end else if (!index_clearing && !(|bank_sweeping)) begin
+      ready <= 1'b1;
     end
   end
 
@@ -104,6 +107,7 @@ module khb_top
       .index_bus(admission_index),
       .bank_bus(bank_bus),
       .usage_bus(usage_bus),
+      .audit_bus(audit_bus),
       .refused(pulses.refused),
       .late(pulses.late),
       .state_corrected(admission_state_corrected),
@@ -138,21 +142,68 @@ module khb_top
 
     assign bank_sweeping[bank] = bank_bus[bank].sweeping;
     assign bank_quarantined[bank] = bank_bus[bank].quarantined;
-
-    // scrubber port idle until the scrubber is placed
-    assign bank_bus[bank].scrub_valid = 1'b0;
-    assign bank_bus[bank].scrub_link = 1'b0;
-    assign bank_bus[bank].scrub_entry = '0;
-    assign bank_bus[bank].scrub_rebuild = 1'b0;
-    assign bank_bus[bank].scrub_quarantine = 1'b0;
   end
 
-  assign scrub_index.read_request = 1'b0;
-  assign scrub_index.read_slot = '0;
-  assign scrub_index.write_request = 1'b0;
-  assign scrub_index.write_slot = '0;
-  assign scrub_index.write_select = '0;
-  assign scrub_index.write_data = '0;
+  if (SCRUBBER) begin : g_scrubber
+    khb_scrubber u_scrubber (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ready(ready),
+        .time_bus(time_bus),
+        .scrub_interval(active_config.scrub_interval),
+        .index_bus(scrub_index),
+        .bank_bus(bank_bus),
+        .audit_bus(audit_bus)
+    );
+  end else begin : g_no_scrubber
+    logic [NUM_BANKS-1:0] unused_bank_results;
+    logic unused_audit;
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      assign bank_bus[bank].scrub_valid = 1'b0;
+      assign bank_bus[bank].scrub_link = 1'b0;
+      assign bank_bus[bank].scrub_entry = '0;
+      assign bank_bus[bank].scrub_rebuild = 1'b0;
+      assign bank_bus[bank].scrub_quarantine = 1'b0;
+      assign unused_bank_results[bank] = ^{
+          bank_bus[bank].scrub_ready,
+          bank_bus[bank].scrub_done,
+          bank_bus[bank].scrub_corrected,
+          bank_bus[bank].scrub_uncorrectable,
+          bank_bus[bank].scrub_written,
+          bank_bus[bank].free_count
+      };
+    end
+
+    assign scrub_index.read_request = 1'b0;
+    assign scrub_index.read_slot = '0;
+    assign scrub_index.write_request = 1'b0;
+    assign scrub_index.write_slot = '0;
+    assign scrub_index.write_select = '0;
+    assign scrub_index.write_data = '0;
+
+    assign audit_bus.reload_valid = 1'b0;
+    assign audit_bus.reload_column = '0;
+    assign audit_bus.reload_value = '0;
+    assign unused_audit = ^{
+        scrub_index.read_corrected,
+        audit_bus.usage,
+        audit_bus.shared,
+        audit_bus.prefetch_count,
+        audit_bus.take,
+        audit_bus.take_column,
+        audit_bus.take_bank,
+        audit_bus.take_slot,
+        audit_bus.release_clear,
+        audit_bus.release_slot,
+        audit_bus.release_lost,
+        audit_bus.release_list_count,
+        audit_bus.splice_count,
+        audit_bus.return_valid,
+        audit_bus.return_group,
+        audit_bus.return_amount
+    };
+  end
 
   assign pulses.corrected[UPSET_STATE] = admission_state_corrected || (|state_corrected);
   assign pulses.uncorrectable[UPSET_STATE] = admission_state_uncorrectable ||
@@ -166,6 +217,7 @@ module khb_top
       .index_bus(release_index),
       .bank_bus(bank_bus),
       .usage_bus(usage_bus),
+      .audit_bus(audit_bus),
       .gate_bus(gate_bus)
   );
 

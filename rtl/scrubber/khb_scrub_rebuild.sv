@@ -1,0 +1,67 @@
+module khb_scrub_rebuild
+  import khb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic [CROSSING_W-1:0] write_ptr,
+    input logic [CROSSING_W-1:0] expiry_ptr,
+    input logic quarantined,
+    input logic sweeping,
+    output logic rebuild
+);
+
+  typedef enum logic [1:0] {
+    REBUILD_IDLE,
+    REBUILD_WAIT,
+    REBUILD_START,
+    REBUILD_SWEEP
+  } rebuild_state_e;
+
+  rebuild_state_e state;
+  logic [CROSSING_W-1:0] last_open;
+  logic released;
+
+  // The noted crossing and all before it are released once it lies further from the expiry
+  // pointer than the write pointer does.
+  assign released = crossing_offset(last_open, expiry_ptr) > crossing_offset(write_ptr, expiry_ptr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= REBUILD_IDLE;
+    end else begin
+      unique case (state)
+        REBUILD_IDLE: begin
+          if (enable && quarantined && !sweeping) begin
+            state <= REBUILD_WAIT;
+          end
+        end
+        REBUILD_WAIT: begin
+          if (released) begin
+            state <= REBUILD_START;
+          end
+        end
+        REBUILD_START: begin
+          state <= REBUILD_SWEEP;
+        end
+        REBUILD_SWEEP: begin
+          if (!sweeping) begin
+            state <= REBUILD_IDLE;
+          end
+        end
+        default: begin
+          state <= REBUILD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == REBUILD_IDLE) begin
+      last_open <= write_ptr;
+    end
+  end
+
+  assign rebuild = state == REBUILD_START;
+
+endmodule
