@@ -60,11 +60,31 @@ checks the output.  The free points are these:
 * a counter read within ``COUNTER_LAG`` cycles of an event that moves it may
   or may not include it.  RUN_CAP_DROPS and CROSSINGS_LOST are known only
   once the events covering the crossings have been seen.
+* the bank that a record goes to is not modelled, because it depends on the
+  prefetch state of the banks.  A walk that meets an uncorrectable link word
+  may therefore leave out any record of that crossing taken before the
+  deposit, and the columns of exactly the records left out are truncated.
+  Given the slot whose list held the word, the walk must stop there, so at
+  least one record is missing and the summary is flagged.
+* a quarantine and a return to service are seen only through STATUS, so
+  each is placed between the previous STATUS read and the one that showed
+  it.  Within that interval the pool capacity is a range, and a record
+  taken up to ``LEAVE_REACH`` cycles before the bank left service may have
+  been refused.  A rebuilt bank returns to service at the earliest
+  ``REBUILD_CYCLES`` after the release of the crossing at the write pointer
+  when the quarantine began, and at the latest ``REBUILD_LIMIT`` cycles
+  after it, which allows for the sweep to start and STATUS to follow.
+* the audit may reload the usage that an uncorrectable column-count word
+  kept from being returned at any time from the release of that slot, and
+  has reloaded it ``AUDIT_PASSES`` walker passes later.  A pass is taken to
+  last at most one index step per crossing, or one per scrub interval when
+  that is longer.
 """
 
 from __future__ import annotations
 
 import enum
+import heapq
 from collections import deque
 from dataclasses import dataclass, field
 from typing import NamedTuple
@@ -118,6 +138,10 @@ FLAG_LAG = 3
 COUNTER_LAG = 8
 DECISION_DELAY = 3
 COUNT_DELAY = 5
+LEAVE_REACH = 2
+REBUILD_CYCLES = BANK_DEPTH
+REBUILD_LIMIT = BANK_DEPTH + 2 * PHASES
+AUDIT_PASSES = 2
 
 ID_VALUE = 0x4B484201
 
@@ -363,6 +387,9 @@ class _Slot:
         self.list_bad = False
         self.drop_bad = False
         self.optional_takes = []
+        self.taken_at = {}
+        self.walk_cut = None
+        self.walk_stop = False
 
 
 class _Event:
@@ -398,8 +425,8 @@ class KhbModel:
 
     Inputs: ``ready``, ``apb_write``, ``send``, ``take``, ``trigger``,
     ``output_credit``, ``output_word`` and optionally ``expiry_advanced``,
-    ``bank_quarantined``, ``bank_restored``, ``upset`` and
-    ``upset_deposited``.  Results: the return values of ``take`` and
+    ``bank_quarantined``, ``bank_restored``, ``refusals_seen``, ``upset``
+    and ``upset_deposited``.  Results: the return values of ``take`` and
     ``trigger``, ``expected_events``, ``outstanding``, ``counter`` and
     ``apb_read``, and the list ``errors`` filled by ``output_word``,
     ``expiry_advanced`` and ``finish``.  A reset is modelled by a new
@@ -407,7 +434,6 @@ class KhbModel:
     """
 
     def __init__(self, scrubber: bool = False):
-        # no scrubber unit is placed yet, so both builds behave alike
         self.scrubber = scrubber
         self.errors = []
         self.now = 0
@@ -445,9 +471,12 @@ class KhbModel:
         self.expiry_horizon = None
         self.late_due = {}
         self.overdue = set()
-        self.capacity_changes = [(0, POOL)]
+        self.service_changes = [[] for _ in range(NUM_BANKS)]
         self.quarantined = 0
         self.quarantine_may = 0
+        self.quarantine_window = {}
+        self.list_causes = []
+        self.repairs = []
         self.takes = []
 
         # triggers and events
@@ -494,6 +523,17 @@ class KhbModel:
         self.now = cycle
         self._extend(cycle // PHASES)
         self._advance_releases(cycle)
+        while self.repairs and self.repairs[0][0] <= cycle:
+            _, column, count = heapq.heappop(self.repairs)
+            self.gone_high[column] += count
+
+    def _audit_limit(self, cycle: int) -> int:
+        interval = self._config_at(cycle // PHASES).scrub_interval
+        return AUDIT_PASSES * NUM_SLOTS * max(PHASES, interval + 1)
+
+    def audit_deadline(self):
+        """Cycle by which the audit has reloaded every usage count that a release could not return."""
+        return max((due for due, _, _ in self.repairs), default=None)
 
     def _config_at(self, crossing: int) -> _Config:
         index = len(self.config_starts) - 1
@@ -542,12 +582,29 @@ class KhbModel:
         """
         return self.close_at.get(crossing)
 
-    def _capacity(self, cycle: int) -> int:
-        capacity = POOL
-        for start, value in self.capacity_changes:
-            if start <= cycle:
-                capacity = value
-        return capacity
+    def _capacity(self, cycle: int):
+        """Lowest and highest pool capacity that a take in ``cycle`` can meet."""
+        certain = 0
+        possible = 0
+        for changes in self.service_changes:
+            out_low = out_high = False
+            for since, at, out in changes:
+                if cycle >= at:
+                    out_low = out_high = out
+                elif cycle >= since - 1:
+                    out_low = out_low and out
+                    out_high = out_high or out
+            certain += out_low
+            possible += out_high
+        return POOL - BANK_DEPTH * possible, POOL - BANK_DEPTH * certain
+
+    def _leaving(self, cycle: int) -> bool:
+        """A bank may have left service just after a take in ``cycle``."""
+        for changes in self.service_changes:
+            for since, at, out in changes:
+                if out and since - 1 - LEAVE_REACH <= cycle <= at:
+                    return True
+        return False
 
     # release bounds
 
@@ -649,10 +706,19 @@ class KhbModel:
                 slot = self.slots.get(crossing)
                 done = self.groups_done[late]
                 while done < RELEASE_GROUPS and times[done] <= cycle:
+                    columns = range(done * RELEASE_GROUP, (done + 1) * RELEASE_GROUP)
+                    counts = None if slot is None else slot.count_high if late else slot.count_low
                     if slot is not None and not slot.count_bad:
-                        counts = slot.count_high if late else slot.count_low
-                        for column in range(done * RELEASE_GROUP, (done + 1) * RELEASE_GROUP):
+                        for column in columns:
                             gone[column] += counts[column]
+                    elif slot is not None and self.scrubber and not late:
+                        for column in columns:
+                            gone[column] += counts[column]
+                    elif slot is not None and self.scrubber:
+                        due = times[done] + self._audit_limit(cycle)
+                        for column in columns:
+                            if counts[column]:
+                                heapq.heappush(self.repairs, (due, column, counts[column]))
                     done += 1
                 self.groups_done[late] = done
                 if done < RELEASE_GROUPS:
@@ -838,15 +904,19 @@ class KhbModel:
         slot = self._slot(target)
         # a take in phase 7 is decided after the boundary, with the next crossing's configuration
         config = self._config_at(crossing + 1 if phase == PHASES - 1 else crossing)
-        capacity = self._capacity(cycle)
+        capacity_low, capacity_high = self._capacity(cycle)
         usage_low = [self.total_low[c] - self.gone_low[c] for c in range(NUM_COLUMNS)]
         usage_high = [self.total_high[c] - self.gone_high[c] for c in range(NUM_COLUMNS)]
-        loose = _admit(column, usage_low, slot.count_low[column], config.quota[column], config.threshold, capacity)
-        tight = _admit(column, usage_high, slot.count_high[column], config.quota[column], config.threshold, capacity)
+        loose = _admit(column, usage_low, slot.count_low[column], config.quota[column], config.threshold,
+                       capacity_high)
+        tight = _admit(column, usage_high, slot.count_high[column], config.quota[column], config.threshold,
+                       capacity_low)
         if slot.count_bad:
             loose = tight = "uncorrectable counts"
         elif slot.list_bad and tight is None:
             tight = "uncorrectable list"
+        elif tight is None and self._leaving(cycle):
+            tight = "bank left service"
 
         bit = 1 << column
         refused = self.counters[ADDRESS_REFUSED + 4 * column]
@@ -857,6 +927,7 @@ class KhbModel:
             self.total_low[column] += 1
             self.total_high[column] += 1
             slot.records.append((column, record))
+            slot.taken_at.setdefault((column, record), cycle)
         elif loose is not None:
             decision = Decision.REFUSE
             if not slot.drop_bad:
@@ -867,6 +938,7 @@ class KhbModel:
             slot.count_high[column] += 1
             self.total_high[column] += 1
             slot.optional.append((column, record))
+            slot.taken_at.setdefault((column, record), cycle)
             slot.drop_may |= bit
         reasons = tuple(reason for reason in (loose, tight) if reason)
         result = Take(Time.at(cycle), column, record, decision, target, reasons)
@@ -875,6 +947,29 @@ class KhbModel:
             slot.optional_takes.append(result)
         self.takes.append(result)
         return result
+
+    def refusals_seen(self, time, column: int, value: int) -> int:
+        """REFUSED[column] read ``value`` in ``time``, which settles undecided takes when it can.
+
+        When the read is the lowest count the model allows, every undecided
+        take that it must include was admitted, and when it is the highest,
+        every one was refused.  Nothing is settled while a count may be in
+        flight or after a write cleared the counter.  Returns the number of
+        takes settled.
+        """
+        cycle = as_cycle(time)
+        counter = self.counters[ADDRESS_REFUSED + 4 * column]
+        if any(pulse[4] or pulse[0] <= cycle < pulse[1] for pulse in counter.pulses):
+            return 0
+        expected = counter.value(cycle)
+        if expected.exact or value not in (expected.low, expected.high):
+            return 0
+        open_takes = [take for take in self.takes
+                      if take.decision is Decision.EITHER and take.column == column and take.pulse is not None
+                      and take.pulse[1] <= cycle and any(pulse is take.pulse for pulse in counter.pulses)]
+        for take in open_takes:
+            self.resolve(take, value == expected.low)
+        return len(open_takes)
 
     def resolve(self, take: Take, admitted: bool) -> None:
         """The testbench learnt that admission admitted (or refused) ``take``.
@@ -1044,29 +1139,109 @@ class KhbModel:
         """
         self.expiry_monitored = True
 
-    def bank_quarantined(self, time, bank: int) -> None:
-        """STATUS shows ``bank`` quarantined from ``time`` (shrinks the pool).
+    def bank_quarantined(self, time, bank: int, since=None) -> list:
+        """STATUS shows ``bank`` quarantined in ``time`` (shrinks the pool).
 
-        Only an uncorrectable link or list word of the bank can cause it, so
-        a quarantine with no such upset deposited is an error.
+        ``since`` is the previous STATUS read, which showed the bank in
+        service, so the quarantine began after it.  Without it the bank left
+        service exactly in ``time``.  Only an uncorrectable link, list or
+        free-list word of the bank can cause it, so a quarantine with no
+        such upset deposited is an error.  Returns the takes that were
+        admitted and may now have been refused because their bank left
+        service before the decision.  Later decisions of their columns are
+        not recomputed, which matters only for a column at a quota, reserve
+        or pool edge in those few cycles.
         """
         cycle = self._cycle(time)
-        if not self.quarantine_may >> bank & 1 and not self.quarantined >> bank & 1:
+        bit = 1 << bank
+        if not self.quarantine_may & bit and not self.quarantined & bit:
             self._error(cycle, f"bank {bank} quarantined with no uncorrectable word deposited for it")
-        if not self.quarantined >> bank & 1:
-            self.quarantined |= 1 << bank
-            count = bin(self.quarantined).count("1")
-            self.capacity_changes.append((cycle, POOL - BANK_DEPTH * count))
+        if self.quarantined & bit:
+            return []
+        first = cycle if since is None else min(as_cycle(since), cycle)
+        self.quarantined |= bit
+        self.quarantine_window[bank] = (first, cycle)
+        self.service_changes[bank].append((cycle + 1 if since is None else first, cycle, True))
+        return self._relax_takes(first - 1 - LEAVE_REACH, cycle)
 
-    def bank_restored(self, time, bank: int) -> None:
-        """STATUS shows ``bank`` back in service from ``time``."""
+    def bank_restored(self, time, bank: int, since=None) -> None:
+        """STATUS shows ``bank`` back in service in ``time`` (grows the pool).
+
+        ``since`` is the previous STATUS read, which still showed it
+        quarantined.  Only a rebuild by the scrubber brings a bank back, and
+        not before the crossings open at its quarantine have been released
+        and the relink sweep has run.
+        """
         cycle = self._cycle(time)
-        if self.quarantined >> bank & 1:
-            self.quarantined &= ~(1 << bank)
-            count = bin(self.quarantined).count("1")
-            self.capacity_changes.append((cycle, POOL - BANK_DEPTH * count))
+        bit = 1 << bank
+        if not self.quarantined & bit:
+            return
+        if not self.scrubber:
+            self._error(cycle, f"bank {bank} back in service in a build without the scrubber")
+        else:
+            earliest, _ = self.restore_window(bank)
+            if earliest is None or cycle < earliest:
+                self._error(cycle, f"bank {bank} back in service before its rebuild could end "
+                            f"(earliest {'unknown' if earliest is None else Time.at(earliest)})")
+        self.quarantined &= ~bit
+        self.service_changes[bank].append((cycle + 1 if since is None else as_cycle(since), cycle, False))
 
-    def upset(self, time, memory: str, index: int, flipped_bits) -> None:
+        # the sweep rewrote every link word, but a bad list word in a live slot can quarantine the bank again
+        live = [crossing for cause, crossing in self.list_causes if cause == bank and crossing >= self.next_late]
+        if not live:
+            self.quarantine_may &= ~bit
+
+    def restore_window(self, bank: int):
+        """Earliest and latest cycle of the return of a quarantined ``bank``.
+
+        Either is None while the release it depends on has not been seen.
+        Without the scrubber the bank never returns and both are None.
+        """
+        if not self.scrubber or not self.quarantined >> bank & 1:
+            return None, None
+        # the scrubber notes the write pointer in the cycle after the quarantine shows
+        first, last = self.quarantine_window[bank]
+        earliest = self._release_seen_at(first // PHASES, early=True)
+        latest = self._release_seen_at((last + 1) // PHASES, early=False)
+        return (None if earliest is None else earliest + REBUILD_CYCLES,
+                None if latest is None else latest + REBUILD_LIMIT)
+
+    def _release_seen_at(self, crossing: int, early: bool):
+        """Cycle in which the expiry pointer moved past ``crossing``, or a bound of it."""
+        if crossing in self.released_seen:
+            return self.released_seen[crossing]
+        if early and not self.expiry_monitored:
+            bound = self._early_return(crossing)
+            return None if bound == INFINITY else bound + EXPIRY_DELAY
+        return None
+
+    def _relax_takes(self, first: int, last: int) -> list:
+        relaxed = []
+        for take in reversed(self.takes):
+            cycle = take.time.cycle
+            if cycle < first:
+                break
+            if cycle > last or take.decision is not Decision.ADMIT:
+                continue
+            slot = self.slots[take.crossing]
+            column = take.column
+            key = (column, take.record)
+            slot.records.remove(key)
+            slot.optional.append(key)
+            slot.optional_takes.append(take)
+            slot.count_low[column] -= 1
+            self.total_low[column] -= 1
+            if self._returned(take.crossing, column, False):
+                self.gone_low[column] -= 1
+            slot.drop_may |= 1 << column
+            take.decision = Decision.EITHER
+            take.reasons = take.reasons + ("bank left service",)
+            take.pulse = self.counters[ADDRESS_REFUSED + 4 * column].add(cycle + DECISION_DELAY,
+                                                                         cycle + COUNT_DELAY, 0, 1)
+            relaxed.append(take)
+        return relaxed
+
+    def upset(self, time, memory: str, index: int, flipped_bits, slot: int | None = None) -> None:
         """The testbench flipped ``flipped_bits`` of one word at the end of ``time``.
 
         ``memory`` is ``data<b>``, ``link<b>``, ``list<b>``, ``count``,
@@ -1083,7 +1258,11 @@ class KhbModel:
         * ``drop``: the truncation bits of that crossing are not checked.
         * ``data<b>``: record words flagged uncorrectable may differ from
           the record sent, from then on.
-        * ``link<b>``: records may be missing from later events.
+        * ``link<b>``: the records taken before the deposit into a crossing
+          not yet released may be missing from its events, with their
+          columns truncated and the summary flagged.  With ``slot``, the
+          index slot whose list held the entry when it was hit, only that
+          crossing is affected, and its walk must stop at the entry.
         * ``event_buffer``: record words may be flagged.
         * ``trigger_queue``: the tag and crossing of later headers and
           summaries are not checked (a double error shows the raw fields).
@@ -1108,25 +1287,42 @@ class KhbModel:
             return
         if name in ("link", "list"):
             self.quarantine_may |= 1 << bank
+        if name == "link":
+            self._cut_walks(cycle, slot)
+            return
         if name in ("list", "count", "drop"):
             pointer = self.trigger_at[cycle // PHASES]
             crossing = pointer + 1 + (index - pointer - 1) % NUM_SLOTS
-            slot = self._slot(crossing)
-            slot.flag_may = True
+            target = self._slot(crossing)
+            target.flag_may = True
             if name == "count":
-                slot.count_bad = True
+                target.count_bad = True
             elif name == "list":
-                slot.list_bad = True
+                target.list_bad = True
+                self.list_causes.append((bank, crossing))
             else:
-                slot.drop_bad = True
+                target.drop_bad = True
             return
         self.relax_flags = True
         if name == "data":
             self.relax_data = True
-        elif name == "link":
-            self.relax_walk = True
         elif name == "trigger_queue":
             self.relax_header = True
+
+    def _cut_walks(self, cycle: int, slot: int | None) -> None:
+        # a record appended after the deposit sits nearer the head than the bad entry, so only older ones can be cut
+        if slot is not None:
+            current = cycle // PHASES
+            crossing = current - (current - slot) % NUM_SLOTS
+            target = self._slot(crossing)
+            target.walk_cut = cycle
+            target.walk_stop = True
+            target.flag_may = True
+            return
+        for crossing, target in self.slots.items():
+            if crossing >= self.next_late and (target.records or target.optional):
+                target.walk_cut = cycle
+                target.flag_may = True
 
     def upset_deposited(self, time, source: int | None = None, double: bool = False) -> None:
         """Coarse form of ``upset`` when the word is not known.
@@ -1425,7 +1621,10 @@ class KhbModel:
             slot = self._slot(crossing)
             flag_may = flag_may or slot.flag_may
             flag_must = flag_must or slot.drop_bad or slot.count_bad or slot.list_bad
-            walk_may = self.relax_walk or slot.list_bad or bool(wildcards)
+            loss_may = self.relax_walk or slot.list_bad or bool(wildcards)
+            excused = set()
+            if slot.walk_cut is not None:
+                excused = {key for key, taken in slot.taken_at.items() if taken < slot.walk_cut}
             if slot.drop_bad:
                 must = may = ALL_COLUMNS
             must |= slot.drop_must
@@ -1448,14 +1647,25 @@ class KhbModel:
                     wildcards[column] -= 1
                 else:
                     must |= 1 << column
-            if walk_may or slot.count_bad:
+            complete = count < cap.low and not cut
+            walked = complete and slot.walk_stop
+            if walked:
+                flag_must = True
+                if not missing:
+                    self._error(cycle, f"tag {event.trigger.tag}: the walk of crossing {crossing & CROSSING_MASK} "
+                                f"went past an uncorrectable link word")
+            if self.relax_walk or wildcards:
                 may = ALL_COLUMNS
+            if slot.count_bad and (slot.list_bad or walked):
+                must = may = ALL_COLUMNS
             if count > cap.high:
                 self._error(cycle, f"tag {event.trigger.tag}: {count} records of crossing "
                             f"{crossing & CROSSING_MASK}, above the cap {cap.high}")
-            self._settle_optional(slot, observed, count < cap.low and not cut and not walk_may)
-            if missing_certain and count < cap.low and not cut and not walk_may:
+            self._settle_optional(slot, observed, complete and not loss_may and slot.walk_cut is None)
+            if complete and not loss_may:
                 for column, record in missing_certain:
+                    if (column, record) in excused:
+                        continue
                     self._error(cycle, f"tag {event.trigger.tag}: record {record:#012x} of column {column} "
                                 f"missing from crossing {crossing & CROSSING_MASK}")
             if cut:
@@ -1580,12 +1790,29 @@ class KhbModel:
         return Range(min(value.low for value in counts), max(value.high for value in counts))
 
     def _status(self, cycle: int):
-        base = self.quarantined << 4
-        choices = {base}
+        choices = {0}
         if self.ready_cycle is not None and cycle > self.ready_cycle:
-            choices = {base | 1}
+            choices = {1}
         elif self.ready_cycle is not None and cycle == self.ready_cycle:
-            choices = {base, base | 1}
+            choices = {0, 1}
+
+        # a quarantined bank stays so until its rebuild may have ended, and must be back once it has
+        for bank in range(NUM_BANKS):
+            bit = 1 << (4 + bank)
+            if self.quarantined >> bank & 1:
+                earliest, latest = self.restore_window(bank)
+                if latest is not None and cycle > latest:
+                    allowed = (0,)
+                elif earliest is not None and cycle >= earliest:
+                    allowed = (0, bit)
+                else:
+                    allowed = (bit,)
+            elif self.quarantine_may >> bank & 1:
+                allowed = (0, bit)
+            else:
+                allowed = (0,)
+            choices = {value | extra for value in choices for extra in allowed}
+
         # the credit error bit follows the dropped returns, not CREDIT_ERRORS, which a write clears on its own
         drops = []
         for early in (False, True):

@@ -11,6 +11,7 @@ from model.khb_model import (  # noqa: E402
     ADDRESS_REFUSED,
     ADDRESS_LATE,
     ADDRESS_POINTER_DISAGREEMENTS,
+    ADDRESS_STATUS,
     ADDRESS_THRESHOLD,
     ADDRESS_TRIGGERS_ACCEPTED,
     ADDRESS_TRIGGERS_LOST,
@@ -786,3 +787,193 @@ def test_cut_copy_counts_no_cap_drops():
     assert send_words(model, Time(520, 0), words) == []
     drops = model.counter(0x110, Time(560, 0))
     assert (drops.low, drops.high) == (0, 0)
+
+
+# quarantine, rebuild and audit
+
+def walk_model():
+    # crossing 10 at latency 4: columns 1, 2 and 3 before the deposit, column 4 after it
+    model = fresh(latency=4)
+    for phase, column in ((0, 1), (1, 2), (2, 3)):
+        model.send(Time(10, phase), column, record(column, 10))
+        assert model.take(Time(10, phase), column).decision == Decision.ADMIT
+    model.upset(Time(10, 4), "link1", 300, [0, 1], slot=10)
+    model.send(Time(10, 6), 4, record(4, 10))
+    assert model.take(Time(10, 7), 4).decision == Decision.ADMIT
+    assert model.trigger(Time(14, 1), 0x44).crossing == 10
+    return model
+
+
+@pytest.mark.parametrize("flag, columns, truncated, problem", [
+    (True, (1, 3, 4), 1 << 2, None),
+    (True, (4,), 0b1110, None),
+    (False, (1, 3, 4), 1 << 2, "misses the uncorrectable flag"),
+    (True, (1, 2, 3, 4), 0, "went past an uncorrectable link word"),
+    (True, (1, 2, 3), 1 << 4, "missing from crossing 10"),
+    (True, (1, 3, 4), 0b0110, "not expected"),
+])
+def test_walk_stops_at_link_word(flag, columns, truncated, problem):
+    model = walk_model()
+    words = [encode_header(0x44, 10, 1), encode_summary(0x44, flag, False, False, len(columns), truncated)]
+    words += [encode_record(False, column, record(column, 10)) for column in columns]
+    problems = send_words(model, Time(16, 0), words)
+    if problem is None:
+        assert problems == []
+    else:
+        assert any(problem in text for text in problems), problems
+
+
+def test_link_word_of_free_entry_loses_nothing():
+    model = fresh(latency=4)
+    model.upset(Time(2, 0), "link3", 100, [0, 1])
+    for phase, column in ((0, 5), (1, 6)):
+        model.send(Time(10, phase), column, record(column, 10))
+        model.take(Time(10, phase), column)
+    model.trigger(Time(14, 1), 0x45)
+    words = [encode_header(0x45, 10, 1), encode_summary(0x45, False, False, False, 1, 1 << 6),
+             encode_record(False, 5, record(5, 10))]
+    problems = send_words(model, Time(16, 0), words)
+    assert len(problems) == 1 and "missing from crossing 10" in problems[0]
+
+
+@pytest.mark.parametrize("truncated, problems", [(0xFFFF, 0), (0x000C, 1)])
+def test_bad_list_and_counts_truncate_every_column(truncated, problems):
+    model = fresh(latency=4)
+    model.upset(Time(3, 0), "list1", 10, [20, 21])
+    model.upset(Time(3, 0), "count", 10, [0, 1])
+    for phase, column in ((0, 2), (1, 3)):
+        model.send(Time(10, phase), column, record(column, 10))
+        assert model.take(Time(10, phase), column).decision == Decision.REFUSE
+    model.trigger(Time(14, 1), 0x46)
+    words = [encode_header(0x46, 10, 1), encode_summary(0x46, True, False, False, 0, truncated)]
+    assert len(send_words(model, Time(16, 0), words)) == problems
+
+
+def test_take_as_bank_leaves_service():
+    # threshold 0: column 0 may hold h shared entries while 16 h < free, so h <= 180 at a pool of
+    # 3072 and h <= 120 at 2048; the 186th record (h = 121) depends on bank 3
+    model = fresh(latency=500)
+    model.apb_write(Time(0, 1), ADDRESS_THRESHOLD, 0)
+    model.upset(Time(1, 0), "link3", 100, [0, 1])
+    decisions, _ = fill(model, 0, 185, first_crossing=2)
+    assert decisions == [Decision.ADMIT] * 185
+    model.send(Time(40, 0), 0, record(1, 40))
+    edge = model.take(Time(40, 0), 0)
+    assert edge.decision == Decision.ADMIT
+
+    # STATUS read in (40, 1) still showed bank 3, the read in (41, 0) shows it gone
+    relaxed = model.bank_quarantined(Time(41, 0), 3, since=Time(40, 1))
+    assert relaxed == [edge] and edge.decision == Decision.EITHER
+    assert model.counter(ADDRESS_REFUSED, Time(42, 0)) == Range(0, 1)
+    model.resolve(edge, True)
+    model.send(Time(41, 0), 0, record(2, 41))
+    assert model.take(Time(41, 1), 0).decision == Decision.REFUSE
+    assert model.counter(ADDRESS_REFUSED, Time(43, 0)) == Range(1, 1)
+    assert model.errors == []
+
+
+def rebuild_model(scrubber=True):
+    # latency 4: crossing k is released from (k + 5, 5) and the expiry pointer moves at the end of 8 (k + 6)
+    model = KhbModel(scrubber=scrubber)
+    model.monitor_expiry()
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 4)
+    model.ready(Time(0, 1))
+    feed_moves(model, 72)
+    model.upset(Time(9, 0), "link2", 7, [0, 1])
+    feed_moves(model, 83)
+    assert model.bank_quarantined(Time(10, 3), 2, since=Time(10, 0)) == []
+    return model
+
+
+def feed_moves(model, last_cycle):
+    crossing = model.expiry_advances - 1
+    while 8 * (crossing + 6) <= last_cycle:
+        model.expiry_advanced(8 * (crossing + 6))
+        crossing += 1
+
+
+def test_rebuild_window():
+    # the quarantine began in crossing 10, released with the move in cycle 128
+    model = rebuild_model()
+    feed_moves(model, 1000)
+    assert model.restore_window(2) == (128 + 1024, 128 + 1024 + 16)
+    assert model.apb_read(1000, ADDRESS_STATUS) == frozenset({0x41})
+    feed_moves(model, 1160)
+    assert model.apb_read(1160, ADDRESS_STATUS) == frozenset({0x41, 0x01})
+    feed_moves(model, 1170)
+    assert model.apb_read(1170, ADDRESS_STATUS) == frozenset({0x01})
+    model.bank_restored(1170, 2, since=1160)
+    feed_moves(model, 1184)
+    assert model.apb_read(1180, ADDRESS_STATUS) == frozenset({0x01})
+    assert model.errors == []
+
+
+def test_early_return_to_service_is_reported():
+    model = rebuild_model()
+    feed_moves(model, 1100)
+    model.bank_restored(1100, 2, since=1090)
+    assert len(model.errors) == 1 and "before its rebuild" in model.errors[0]
+
+
+def test_no_return_to_service_without_scrubber():
+    model = rebuild_model(scrubber=False)
+    feed_moves(model, 3000)
+    assert model.restore_window(2) == (None, None)
+    assert model.apb_read(3000, ADDRESS_STATUS) == frozenset({0x41})
+    model.bank_restored(3000, 2, since=2990)
+    assert len(model.errors) == 1 and "without the scrubber" in model.errors[0]
+
+
+def audit_model(scrubber):
+    # two records of column 0 (quota 2) in crossing 10, then its column counts turn uncorrectable
+    model = KhbModel(scrubber=scrubber)
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 4)
+    model.apb_write(Time(0, 1), ADDRESS_QUOTA, 2)
+    model.ready(Time(0, 2))
+    for phase in (0, 1):
+        model.send(Time(10, phase), 0, record(phase, 10))
+        assert model.take(Time(10, phase), 0).decision == Decision.ADMIT
+    model.upset(Time(10, 3), "count", 10, [0, 1])
+    model.send(Time(12, 0), 0, record(2, 12))
+    assert model.take(Time(12, 0), 0).decision == Decision.REFUSE
+    return model
+
+
+def test_audit_reloads_lost_usage():
+    # crossing 10 is released from (15, 5) = 125 and column 0 is in group 0, due at 127 + 2 x 512 x 8
+    model = audit_model(True)
+    model.send(Time(20, 0), 0, record(3, 20))
+    assert model.audit_deadline() == 127 + 8192
+    waiting = model.take(Time(20, 0), 0)
+    assert waiting.decision == Decision.EITHER
+    model.resolve(waiting, False)
+    model.send(Time(1039, 5), 0, record(4, 1039))
+    assert model.take(Time(1039, 6), 0).decision == Decision.EITHER
+    model = audit_model(True)
+    decisions = []
+    for phase in (0, 1, 2):
+        model.send(Time(1040, phase), 0, record(5 + phase, 1040))
+        decisions.append(model.take(Time(1040, phase), 0).decision)
+    assert decisions == [Decision.ADMIT, Decision.ADMIT, Decision.REFUSE]
+    assert model.audit_deadline() is None
+
+
+def test_lost_usage_stays_without_audit():
+    model = audit_model(False)
+    model.send(Time(1040, 0), 0, record(5, 1040))
+    assert model.take(Time(1040, 0), 0).decision == Decision.REFUSE
+    assert model.audit_deadline() is None
+
+
+@pytest.mark.parametrize("value, decision", [(0, Decision.ADMIT), (1, Decision.REFUSE)])
+def test_refusal_count_settles_the_edge_take(value, decision):
+    model = fresh(latency=500)
+    model.apb_write(Time(0, 1), ADDRESS_THRESHOLD, 0)
+    model.upset(Time(1, 0), "link3", 100, [0, 1])
+    fill(model, 0, 185, first_crossing=2)
+    model.send(Time(40, 0), 0, record(1, 40))
+    edge = model.take(Time(40, 0), 0)
+    model.bank_quarantined(Time(41, 0), 3, since=Time(40, 1))
+    assert model.refusals_seen(Time(41, 2), 0, value) == 1
+    assert edge.decision == decision
+    assert model.counter(ADDRESS_REFUSED, Time(42, 0)) == Range(value, value)

@@ -1,5 +1,7 @@
 import os
 
+import cocotb
+
 from apb import ApbDriver
 from bench import Bench, Component
 from columns import ColumnSenders
@@ -7,7 +9,7 @@ from events import EventParser, ServiceParser
 from receiver import OutputReceiver
 from timeline import PointerTimeline
 from triggers import TriggerSource
-from words import CHANNEL_EVENT, CHANNEL_SERVICE, NUM_SLOTS, PHASES
+from words import CHANNEL_EVENT, CHANNEL_SERVICE, NUM_COLUMNS, NUM_SLOTS, PHASES
 
 from model import KhbModel, TriggerOutcome
 
@@ -17,6 +19,7 @@ ADDRESS_WINDOW = 0x014
 ADDRESS_THRESHOLD = 0x018
 ADDRESS_SCRUB_INTERVAL = 0x01C
 ADDRESS_QUOTA = 0x040
+ADDRESS_REFUSED = 0x080
 IDLE_SETTLE_CYCLES = 400
 # longer than the model's counter lag, so that every count in flight has landed
 COUNTER_SETTLE_CYCLES = 16
@@ -105,6 +108,9 @@ class Environment:
         self.latencies = []
         self.last_event_done = None
         self.quarantined = 0
+        self.ever_quarantined = 0
+        self.status_time = None
+        self.restores = []
         self.last_event_word = 0
         self.trace = bool(os.environ.get("KHB_TRACE"))
         self.observe_expiry = True
@@ -191,6 +197,7 @@ class Environment:
         self.model = None
         self.timeline = PointerTimeline()
         self.quarantined = 0
+        self.status_time = None
         self.last_event_done = None
         self.fired = []
         self.events.reset()
@@ -261,14 +268,46 @@ class Environment:
         elif access.error:
             self._collect([f"APB read {access.address:#05x}: PSLVERR"])
         elif access.read_data not in expected:
-            self._collect([f"APB read {access.address:#05x} = {access.read_data:#x}, expected {expected}"])
+            note = self._overdue_note(time) if access.address == ADDRESS_STATUS else ""
+            self._collect([f"APB read {access.address:#05x} = {access.read_data:#x}, expected {expected}{note}"])
+        elif ADDRESS_REFUSED <= access.address < ADDRESS_REFUSED + 4 * NUM_COLUMNS:
+            self.model.refusals_seen(time, (access.address - ADDRESS_REFUSED) // 4, access.read_data)
+
+    def _overdue_note(self, time):
+        notes = []
+        for bank in range(4):
+            if self.model.quarantined >> bank & 1:
+                latest = self.model.restore_window(bank)[1]
+                if latest is not None and time > latest:
+                    notes.append(f"bank {bank} due back in service by cycle {latest}")
+        return f" ({', '.join(notes)})" if notes else ""
 
     def _quarantine_seen(self, time, mask):
-        # quarantine timing belongs to the design, so the model takes it from STATUS
+        # quarantine timing belongs to the design, so the model places it between two STATUS reads
+        since = 0 if self.status_time is None else self.status_time
+        self.status_time = time
         for bank in range(4):
-            if mask >> bank & 1 and not self.quarantined >> bank & 1:
-                self.model.bank_quarantined(time, bank)
-        self.quarantined |= mask
+            bit = 1 << bank
+            if mask & bit and not self.quarantined & bit:
+                relaxed = self.model.bank_quarantined(time, bank, since)
+                for take in relaxed:
+                    self.unpredictable.setdefault(ADDRESS_REFUSED + 4 * take.column,
+                                                  f"a record taken as bank {bank} left service may be refused")
+                if relaxed:
+                    cocotb.start_soon(self._read_refusals(sorted({take.column for take in relaxed})))
+            elif self.quarantined & bit and not mask & bit:
+                self.restores.append((bank, time, self.model.restore_window(bank)))
+                self.model.bank_restored(time, bank, since)
+        self.quarantined = mask
+        self.ever_quarantined |= mask
+
+    # the counters usually show that none of those records was refused, which settles them
+    async def _read_refusals(self, columns):
+        await self.bench.cycles(COUNTER_SETTLE_CYCLES)
+        for column in columns:
+            if self.bench.in_reset:
+                return
+            await self.read(ADDRESS_REFUSED + 4 * column)
 
     async def poll_status(self, crossings=8):
         while True:
@@ -291,10 +330,10 @@ class Environment:
     def _model_word(self, time, channel, data):
         self._collect(self.model.output_word(time, channel, data))
 
-    def upset(self, memory, index, bits, source):
+    def upset(self, memory, index, bits, source, slot=None):
         def tell(time):
             if hasattr(self.model, "upset"):
-                self.model.upset(time, memory, index, bits)
+                self.model.upset(time, memory, index, bits, slot=slot)
             else:
                 self.model.upset_deposited(time, source, len(bits) > 1)
 

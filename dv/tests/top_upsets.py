@@ -25,7 +25,7 @@ async def slot_double_error(dut):
     env = await started(dut, "slot_double_error", 30000, latency=30, window=2)
     bench = env.bench
     upsets = Upsets(env)
-    cocotb.start_soon(env.poll_status(2))
+    cocotb.start_soon(env.poll_status(1))
     traffic = Traffic(env, [0.2] * NUM_COLUMNS)
     traffic.start()
     await bench.wait_crossings(6)
@@ -62,10 +62,12 @@ async def slot_double_error(dut):
     bench.check(slot not in stamps, f"records of the crossing with an uncorrectable count word were delivered")
     for column in columns:
         bench.check(event.summary.truncated >> column & 1, f"column {column} refusal not flagged")
+    bench.check(event.summary.uncorrectable, "the bad slot words were not flagged in the summary")
     refused = [(await env.read(refused_address(column))).read_data for column in columns]
     bench.check(all(value >= 3 for value in refused), f"refusals {refused}")
-    status = (await env.read(ADDRESS_STATUS)).read_data
-    bench.check(status >> 4 & 0x2, f"STATUS {status:#x} does not show bank 1 quarantined")
+    # with the scrubber the bank may be rebuilt by now, and the model checks when it came back
+    await env.read(ADDRESS_STATUS)
+    bench.check(env.ever_quarantined & 0x2, "STATUS never showed bank 1 quarantined")
     found = (await env.read(ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX)).read_data
     bench.check(found >= 1, "the bad slot words were never counted uncorrectable")
     await env.read(ADDRESS_CORRECTED + 4 * UPSET_INDEX)
