@@ -82,3 +82,54 @@ class FreeListModel:
         everything = sorted(list(self.owner) + list(self.free))
         if everything != list(range(BANK_DEPTH)):
             raise BankModelError("an entry is missing or appears twice")
+
+
+DATA_CODE_W = RECORD_W
+LINK_CODE_W = ENTRY_W + COLUMN_W
+
+
+def check_width(width):
+    check = 2
+    while (1 << (check - 1)) < width + check:
+        check += 1
+    return check
+
+
+def hsiao_columns(width):
+    # odd weights from three up, lowest weight first and then by value
+    check = check_width(width)
+    columns = []
+    for weight in range(3, check + 1, 2):
+        for pattern in range(1, 1 << check):
+            if bin(pattern).count("1") == weight and len(columns) < width:
+                columns.append(pattern)
+    return columns
+
+
+def check_bits(data, width):
+    check = 0
+    for index, column in enumerate(hsiao_columns(width)):
+        if (data >> index) & 1:
+            check ^= column
+    return check
+
+
+def encode(data, width):
+    return (check_bits(data, width) << width) | data
+
+
+def classify(codeword, width):
+    """Return (kind, corrected data) with kind "clean", "single" or "double"."""
+    data = codeword & ((1 << width) - 1)
+    syndrome = check_bits(data, width) ^ (codeword >> width)
+    if not syndrome:
+        return "clean", data
+    if bin(syndrome).count("1") % 2 == 0:
+        return "double", data
+    columns = hsiao_columns(width)
+    if syndrome in columns:
+        return "single", data ^ (1 << columns.index(syndrome))
+    if bin(syndrome).count("1") == 1:
+        return "single", data
+    # odd weight that names no column is a multiple error
+    return "double", data

@@ -8,9 +8,13 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from bank_model import (
     BANK_DEPTH,
+    DATA_CODE_W,
+    LINK_CODE_W,
     RECORD_W,
     BankModelError,
     FreeListModel,
+    classify,
+    encode,
     pack_link,
     unpack_link,
 )
@@ -43,6 +47,7 @@ INPUTS = (
     "release_quarantine",
     "reader_quarantine",
     "scrub_rebuild",
+    "scrub_quarantine",
 )
 
 
@@ -78,6 +83,9 @@ class BankBench:
         self.scrub_accepted = []
         self.scrub_results = []
         self.scrub_writes = []
+        self.watches = []
+        self.strobes = set()
+        self.strobed = set()
 
     async def start(self):
         Clock(self.dut.clk, CLOCK_NS, unit="ns").start()
@@ -134,6 +142,13 @@ class BankBench:
                 value ^= 1 << bit
             handle.value = value
         self.deposits = []
+
+        # one-cycle requests such as scrub_rebuild
+        for name in self.strobed - self.strobes:
+            getattr(dut, name).value = 0
+        for name in self.strobes:
+            getattr(dut, name).value = 1
+        self.strobed, self.strobes = self.strobes, set()
 
         prefetch_count = self.read_signal("prefetch_count")
         prefetch_entry = self.read_signal("prefetch_entry")
@@ -197,6 +212,8 @@ class BankBench:
                     "uncorrectable": self.read_signal("scrub_uncorrectable"),
                 }
             )
+        for watch in self.watches:
+            watch.sample(self.cycle)
 
         if appended:
             name, entry, record, link = appended
@@ -746,3 +763,408 @@ async def quarantine_requests(dut):
         if not bench.read_signal("quarantined"):
             raise BankModelError(f"quarantine after {name} did not last")
     bench.check_no_upsets()
+
+
+def ram_of(dut, link):
+    return dut.u_bank.u_link_ram if link else dut.u_bank.u_data_ram
+
+
+class WordWatch:
+    def __init__(self, dut, link, entry):
+        self.ram = ram_of(dut, link)
+        self.width = LINK_CODE_W if link else DATA_CODE_W
+        self.entry = entry
+        self.events = []
+        self.start = 0
+
+    # sampled before the edge, so a read sees the stored word of this cycle
+    def sample(self, cycle):
+        ram = self.ram
+        if not int(ram.enable.value) or int(ram.address.value) != self.entry:
+            return
+        if int(ram.write.value):
+            self.events.append(("write", cycle - self.start, int(ram.write_data.value)))
+        else:
+            self.events.append(("read", cycle - self.start, int(ram.memory[self.entry].value)))
+
+    def reads(self):
+        return [(cycle, word) for kind, cycle, word in self.events if kind == "read"]
+
+    def writes(self):
+        return [(cycle, word) for kind, cycle, word in self.events if kind == "write"]
+
+    def stored(self):
+        return int(self.ram.memory[self.entry].value)
+
+
+def flip(bench, link, entry, bits):
+    bench.deposits.append((ram_of(bench.dut, link).memory[entry], bits))
+
+
+async def watched(bench, link, entry, scrub_at=None, operation_at=None, operation=None, limit=3000):
+    watch = WordWatch(bench.dut, link, entry)
+    watch.start = bench.cycle + 1
+    bench.watches = [watch]
+    pulses = Counter(bench.pulses)
+    results = len(bench.scrub_results)
+    written = len(bench.scrub_writes)
+    last = max(offset for offset in (scrub_at, operation_at, 0) if offset is not None)
+
+    for offset in range(last + 1):
+        if offset == scrub_at:
+            bench.scrubs.append((link, entry))
+        if offset == operation_at:
+            operation()
+        await bench.step()
+    await bench.idle(4)
+
+    waiting = scrub_at is not None
+    for _ in range(limit):
+        done = not waiting or len(bench.scrub_results) > results
+        if done and not bench.busy() and not bench.read_signal("sweeping"):
+            break
+        await bench.step()
+    else:
+        raise BankModelError(f"entry {entry}: scrub or competing operation not finished in {limit} cycles")
+    await bench.idle(SETTLE_CYCLES)
+    bench.watches = []
+
+    finished = bench.scrub_results[results:]
+    if len(finished) != (1 if waiting else 0):
+        raise BankModelError(f"entry {entry}: {len(finished)} scrub results for {int(waiting)} scrubs")
+    counted = Counter({name: bench.pulses[name] - pulses[name] for name in PULSES})
+
+    # scrub_written pulses are counted over the whole case, because no cycle is given for them
+    result = None
+    if finished:
+        result = dict(finished[0], written=len(bench.scrub_writes) - written)
+        result["written_at"] = [cycle - watch.start for cycle in bench.scrub_writes[written:]]
+        result["done_at"] = result["cycle"] - watch.start
+    return watch, result, counted
+
+
+def check_counts(watch, counted, link):
+    kinds = Counter(classify(word, watch.width)[0] for _, word in watch.reads())
+    prefix = "link" if link else "data"
+    expected = Counter({f"{prefix}_corrected": kinds["single"], f"{prefix}_uncorrectable": kinds["double"]})
+    for name in PULSES:
+        if counted[name] != expected[name]:
+            raise BankModelError(
+                f"entry {watch.entry}: {name} counted {counted[name]} times, expected {expected[name]} "
+                f"from the reads {watch.reads()}"
+            )
+
+
+def judge_write(watch, result, counted, link, competing):
+    """Order of a scrub and one competing write of the same word, checked against the write-back rule."""
+    where = f"{'link' if link else 'data'} word {watch.entry}, accesses {watch.events}, scrub {result}"
+    reads = watch.reads()
+    if len(reads) != 1:
+        raise BankModelError(f"{where}: expected the scrub read alone")
+    read_cycle, read_word = reads[0]
+    kind, data = classify(read_word, watch.width)
+    check_counts(watch, counted, link)
+
+    writes = watch.writes()
+    matches = [index for index, (_, word) in enumerate(writes) if competing(word)]
+    if not matches:
+        raise BankModelError(f"{where}: the competing write is missing")
+    write_cycle, final = writes[matches[0]]
+    writebacks = [access for index, access in enumerate(writes) if index != matches[0]]
+
+    # scrub flags
+    if result["corrected"] != (kind == "single") or result["uncorrectable"] != (kind == "double"):
+        raise BankModelError(f"{where}: scrub read a {kind} word")
+
+    # write-back rule
+    if len(writebacks) > 1:
+        raise BankModelError(f"{where}: more than one write-back")
+    for cycle, word in writebacks:
+        if word != encode(data, watch.width) or cycle < read_cycle:
+            raise BankModelError(f"{where}: write-back of the wrong word or before the scrub read")
+        if kind == "double":
+            raise BankModelError(f"{where}: uncorrectable word written back")
+        if read_cycle < write_cycle < cycle:
+            raise BankModelError(f"{where}: write-back after a newer write of the word")
+    if kind == "single" and not writebacks and write_cycle < read_cycle:
+        raise BankModelError(f"{where}: corrected word never written back")
+
+    # the competing value survives
+    if watch.stored() != final or classify(final, watch.width)[0] != "clean":
+        raise BankModelError(f"{where}: word left as {watch.stored():#x}, expected {final:#x}")
+
+    if write_cycle < read_cycle:
+        return "before the read"
+    if writebacks:
+        return "after the write-back"
+    return "between read and write-back"
+
+
+def offsets(scrub_read, scrub_writeback, operation_access):
+    # scrub_at and operation_at that land the competing access from two cycles before the scrub read
+    # to two cycles after the write-back
+    base = max(0, operation_access - scrub_read + 2)
+    for distance in range(-2, scrub_writeback - scrub_read + 3):
+        yield base, base + scrub_read + distance - operation_access
+
+
+async def calibrate_scrub(bench, link, entry, bit):
+    # uncontested scrub of a single flip, gives the read and write-back offsets
+    original = int(ram_of(bench.dut, link).memory[entry].value)
+    flip(bench, link, entry, (bit,))
+    await bench.step()
+    watch, result, counted = await watched(bench, link, entry, scrub_at=0)
+    check_counts(watch, counted, link)
+    reads, writes = watch.reads(), watch.writes()
+    if len(reads) != 1 or len(writes) != 1 or watch.stored() != original:
+        raise BankModelError(f"uncontested scrub of entry {entry}: accesses {watch.events}")
+    if not result["corrected"] or result["uncorrectable"] or result["written"] != 1:
+        raise BankModelError(f"uncontested scrub of entry {entry} reported {result}")
+    return reads[0][0], writes[0][0]
+
+
+async def calibrate_operation(bench, link, entry, operation):
+    watch, _, _ = await watched(bench, link, entry, operation_at=0, operation=operation)
+    if not watch.events:
+        raise BankModelError(f"competing operation never touched entry {entry}")
+    return watch.events[0][1]
+
+
+def require_orders(orders, wanted, what):
+    missing = [order for order in wanted if order not in orders]
+    if missing:
+        raise BankModelError(f"{what}: no case landed {', '.join(missing)} (seen {sorted(orders)})")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def scrub_meets_read(dut):
+    bench = BankBench(dut, 21)
+    await bench.start()
+    await bench.append_many([f"read{index % 3}" for index in range(60)])
+    await bench.idle(SETTLE_CYCLES)
+    entries = iter(sorted(bench.model.owner))
+
+    for link in (0, 1):
+        scrub_read, scrub_writeback = await calibrate_scrub(bench, link, next(entries), 3)
+        entry = next(entries)
+        read_access = await calibrate_operation(
+            bench, link, entry, lambda entry=entry: bench.reads.append(bench.expect_contents(entry))
+        )
+
+        orders = set()
+        for scrub_at, read_at in offsets(scrub_read, scrub_writeback, read_access):
+            entry = next(entries)
+            original = int(ram_of(dut, link).memory[entry].value)
+            flip(bench, link, entry, (bench.rng.randrange(14 if link else 47),))
+            await bench.step()
+
+            # the response is corrected whichever access comes first
+            watch, result, counted = await watched(
+                bench, link, entry, scrub_at, read_at, lambda entry=entry: bench.reads.append(bench.expect_contents(entry))
+            )
+            where = f"{'link' if link else 'data'} word {entry}, accesses {watch.events}, scrub {result}"
+            check_counts(watch, counted, link)
+            writes = watch.writes()
+            if len(watch.reads()) != 2 or len(writes) != 1 or writes[0][1] != original:
+                raise BankModelError(f"{where}: expected two reads and one write-back of {original:#x}")
+            if not result["corrected"] or result["uncorrectable"] or result["written"] != 1:
+                raise BankModelError(f"{where}: scrub of a single error met by a read")
+            if watch.stored() != original:
+                raise BankModelError(f"{where}: word left as {watch.stored():#x}")
+            late = [cycle for cycle, _ in watch.reads() if cycle > writes[0][0]]
+            orders.add("after the write-back" if late else "before the write-back")
+        require_orders(orders, ("before the write-back", "after the write-back"), "read")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def scrub_meets_append(dut):
+    bench = BankBench(dut, 22)
+    await bench.start()
+    await bench.append_many(["append"] * 4)
+    await bench.idle(SETTLE_CYCLES)
+
+    def append():
+        bench.appends.append(("append", bench.rng.getrandbits(RECORD_W), bench.rng.getrandbits(4)))
+
+    for link in (0, 1):
+        scrub_read, scrub_writeback = await calibrate_scrub(bench, link, bench.model.free[0], 9 if link else 20)
+        append_access = await calibrate_operation(bench, link, bench.model.free[0], append)
+
+        orders = set()
+        for scrub_at, append_at in offsets(scrub_read, scrub_writeback, append_access):
+            entry = bench.model.free[0]
+            flip(bench, link, entry, (bench.rng.randrange(14 if link else 47),))
+            await bench.step()
+            watch, result, counted = await watched(bench, link, entry, scrub_at, append_at, append)
+            if bench.handed_out[-1] != entry:
+                raise BankModelError(f"append took entry {bench.handed_out[-1]}, expected {entry}")
+            record, link_value = bench.model.contents[entry]
+            written = encode(link_value, LINK_CODE_W) if link else encode(record, DATA_CODE_W)
+            orders.add(judge_write(watch, result, counted, link, lambda word, written=written: word == written))
+
+            # read back through the port
+            bench.reads.append(bench.expect_contents(entry))
+            await bench.drain(50)
+        require_orders(
+            orders, ("before the read", "between read and write-back", "after the write-back"), "append"
+        )
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def scrub_meets_splice(dut):
+    bench = BankBench(dut, 23)
+    await bench.start()
+    await bench.append_many([f"splice{index // 2}" for index in range(80)])
+    await bench.idle(SETTLE_CYCLES)
+    spare = iter(sorted(bench.model.lists))
+
+    def splice_next():
+        name = next(spare)
+        return name, lambda: bench.splices.append(name)
+
+    tail = bench.model.free[-1]
+    scrub_read, scrub_writeback = await calibrate_scrub(bench, 1, tail, 4)
+    name, splice = splice_next()
+    splice_access = await calibrate_operation(bench, 1, bench.model.free[-1], splice)
+
+    orders = set()
+    for scrub_at, splice_at in offsets(scrub_read, scrub_writeback, splice_access):
+        name, splice = splice_next()
+        tail = bench.model.free[-1]
+        head = bench.model.lists[name][0]
+        flip(bench, 1, tail, (bench.rng.randrange(20),))
+        await bench.step()
+        watch, result, counted = await watched(bench, 1, tail, scrub_at, splice_at, splice)
+
+        def spliced(word, head=head):
+            kind, data = classify(word, LINK_CODE_W)
+            return kind == "clean" and unpack_link(data)[0] == head
+
+        orders.add(judge_write(watch, result, counted, 1, spliced))
+        bench.reads.append(Expect(tail, next_entry=head))
+        await bench.drain(50)
+    require_orders(orders, ("before the read", "between read and write-back", "after the write-back"), "splice")
+
+    # the free list still holds every entry once
+    await bench.take_everything("splice_walk")
+
+
+async def quarantine_fresh(bench, name):
+    # a new list, then the bank out of service so that a rebuild is allowed
+    await bench.append_many([name] * 12)
+    await bench.idle(SETTLE_CYCLES)
+    bench.strobes.add("admission_quarantine")
+    await bench.idle(SETTLE_CYCLES)
+    if not bench.read_signal("quarantined"):
+        raise BankModelError("admission_quarantine did not quarantine the bank")
+
+
+def rebuild(bench):
+    bench.strobes.add("scrub_rebuild")
+
+
+def after_rebuild(bench):
+    bench.model = FreeListModel()
+    bench.handed_out = []
+    if bench.read_signal("quarantined") or not bench.read_signal("in_service"):
+        raise BankModelError("bank not back in service after the rebuild")
+    bench.check_offer()
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def scrub_meets_sweep(dut):
+    bench = BankBench(dut, 24)
+    await bench.start()
+
+    for link in (0, 1):
+        await quarantine_fresh(bench, "calibrate")
+        entry = bench.model.lists["calibrate"][-3]
+        scrub_read, scrub_writeback = await calibrate_scrub(bench, link, entry, 5)
+        sweep_access = await calibrate_operation(bench, link, entry, lambda: rebuild(bench))
+        after_rebuild(bench)
+
+        orders = set()
+        for scrub_at, rebuild_at in offsets(scrub_read, scrub_writeback, sweep_access):
+            await quarantine_fresh(bench, "swept")
+            entry = bench.model.lists["swept"][-3]
+            original = int(ram_of(dut, link).memory[entry].value)
+            flip(bench, link, entry, (bench.rng.randrange(14 if link else 47),))
+            await bench.step()
+            watch, result, counted = await watched(bench, link, entry, scrub_at, rebuild_at, lambda: rebuild(bench))
+            after_rebuild(bench)
+
+            def swept(word, original=original, entry=entry):
+                kind, data = classify(word, watch.width)
+                if link:
+                    return kind == "clean" and unpack_link(data)[0] == entry + 1
+                return kind == "clean" and word != original
+
+            orders.add(judge_write(watch, result, counted, link, swept))
+            bench.reads.append(Expect(entry, next_entry=entry + 1 if link else None))
+            await bench.drain(50)
+        require_orders(orders, ("before the read", "between read and write-back"), "relink sweep")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def scrub_double_error(dut):
+    bench = BankBench(dut, 25)
+    await bench.start()
+    await bench.append_many(["double"] * 6)
+    await bench.idle(SETTLE_CYCLES)
+
+    for link, entry, bits in ((0, bench.model.lists["double"][1], (3, 33)), (1, bench.model.lists["double"][3], (2, 16))):
+        flip(bench, link, entry, bits)
+        await bench.step()
+        flipped = int(ram_of(dut, link).memory[entry].value)
+        watch, result, counted = await watched(bench, link, entry, scrub_at=0)
+        where = f"{'link' if link else 'data'} word {entry}, accesses {watch.events}, scrub {result}"
+        check_counts(watch, counted, link)
+        if len(watch.reads()) != 1 or watch.writes() or watch.stored() != flipped:
+            raise BankModelError(f"{where}: double error rewritten")
+        if not result["uncorrectable"] or result["corrected"] or result["written"]:
+            raise BankModelError(f"{where}: double error reported wrongly")
+
+        # only an uncorrectable link word takes the bank out of service
+        if bench.read_signal("quarantined") != link:
+            raise BankModelError(f"{where}: quarantined is {bench.read_signal('quarantined')}")
+        record, link_value = bench.model.contents[entry]
+        if link:
+            bench.reads.append(Expect(entry, record=record, link_error=1))
+        else:
+            bench.reads.append(Expect(entry, link=link_value, record_error=1))
+        await bench.drain(50)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def scrub_meets_release(dut):
+    bench = BankBench(dut, 26)
+    await bench.start()
+    await bench.append_many([f"release{index // 3}" for index in range(120)])
+    await bench.idle(SETTLE_CYCLES)
+    names = iter(sorted(bench.model.lists))
+
+    # the splice writes only the free-list tail, so a scrub of the spliced list's own words keeps its write-back
+    tail = bench.model.free[-1]
+    scrub_read, scrub_writeback = await calibrate_scrub(bench, 1, tail, 8)
+    name = next(names)
+    splice_access = await calibrate_operation(bench, 1, tail, lambda name=name: bench.splices.append(name))
+
+    for link in (0, 1):
+        for position in (0, -1):
+            for scrub_at, splice_at in offsets(scrub_read, scrub_writeback, splice_access):
+                name = next(names)
+                entry = bench.model.lists[name][position]
+                original = int(ram_of(dut, link).memory[entry].value)
+                flip(bench, link, entry, (bench.rng.randrange(14 if link else 47),))
+                await bench.step()
+                watch, result, counted = await watched(
+                    bench, link, entry, scrub_at, splice_at, lambda name=name: bench.splices.append(name)
+                )
+                where = f"{'link' if link else 'data'} word {entry}, accesses {watch.events}, scrub {result}"
+                check_counts(watch, counted, link)
+                writes = watch.writes()
+                if len(watch.reads()) != 1 or len(writes) != 1 or writes[0][1] != original:
+                    raise BankModelError(f"{where}: expected the scrub read and its write-back alone")
+                if not result["corrected"] or result["uncorrectable"] or watch.stored() != original:
+                    raise BankModelError(f"{where}: correction lost in a release")
+    await bench.take_everything("release_walk")

@@ -43,8 +43,12 @@ module khb_bank_unit
     input  logic release_quarantine,
     input  logic reader_quarantine,
     input  logic scrub_rebuild,
+    input  logic scrub_quarantine,
     output logic quarantined,
     output logic sweeping,
+
+    // accounting audit
+    output logic [ENTRY_W:0] free_count,
 
     // upset pulses
     output logic data_corrected,
@@ -91,8 +95,11 @@ module khb_bank_unit
   assign bank_bus.release_quarantine = release_quarantine;
   assign bank_bus.reader_quarantine = reader_quarantine;
   assign bank_bus.scrub_rebuild = scrub_rebuild;
+  assign bank_bus.scrub_quarantine = scrub_quarantine;
   assign quarantined = bank_bus.quarantined;
   assign sweeping = bank_bus.sweeping;
+
+  assign free_count = bank_bus.free_count;
 
   khb_bank u_bank (
       .clk(clk),

@@ -15,6 +15,12 @@ TESTS = [
     "scrub_words",
     "reset_in_traffic",
     "quarantine_requests",
+    "scrub_meets_read",
+    "scrub_meets_append",
+    "scrub_meets_splice",
+    "scrub_meets_release",
+    "scrub_meets_sweep",
+    "scrub_double_error",
 ]
 
 
