@@ -1,0 +1,526 @@
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+from scrubber_model import (
+    BANKS,
+    DEPTH,
+    SLOTS,
+    ScrubError,
+    Timebase,
+    Walker,
+    list_select,
+    random_slot,
+    seeded,
+)
+
+CLOCK_NS = 4
+BANK_DONE = 3
+INDEX_PRESENT = 2
+INDEX_WRITE = 3
+SWEEP_CYCLES = 40
+REBUILD_LIMIT = 200
+QUARANTINE_LIMIT = 8
+NEUTRAL_FREE = DEPTH - 2
+AUDIT_INPUTS = (
+    "usage",
+    "shared",
+    "take",
+    "take_column",
+    "take_bank",
+    "take_slot",
+    "release_clear",
+    "release_slot",
+    "release_lost",
+    "release_list_count",
+    "splice_count",
+    "return_valid",
+    "return_group",
+    "return_amount",
+)
+
+
+def bit(value, index):
+    return (value >> index) & 1
+
+
+class BankPort:
+    def __init__(self, bank, rng):
+        self.bank = bank
+        self.rng = rng
+        self.idle = (1.0, 1.0)
+        self.data = Walker(f"bank {bank} data walker", DEPTH)
+        self.link = Walker(f"bank {bank} link walker", DEPTH)
+        self.errors = {}
+        self.pending = deque()
+        self.quarantined = False
+        self.sweep_left = 0
+        self.rebuilds = []
+        self.quarantine_requests = []
+        self.expected_quarantine = None
+        self.raise_quarantine = False
+        self.noted = None
+        self.granted = (False, False)
+
+    def offer(self):
+        self.granted = tuple(self.rng.random() < probability for probability in self.idle)
+
+    def quarantine(self, cycle, timebase):
+        if not self.quarantined:
+            self.quarantined = True
+            self.noted = (cycle, timebase.write, timebase.expiry)
+
+
+class IndexPort:
+    def __init__(self, rng):
+        self.rng = rng
+        self.idle = 1.0
+        self.walker = Walker("index walker", SLOTS)
+        self.corrected = {}
+        self.uncorrectable = {}
+        self.presents = deque()
+        self.writes = deque()
+        self.written = []
+
+
+class ScrubberBench:
+    def __init__(self, dut, seed, latency=6, interval=0):
+        self.dut = dut
+        self.rng = seeded(seed)
+        self.timebase = Timebase(latency)
+        self.interval = interval
+        self.cycle = 0
+        self.banks = [BankPort(bank, self.rng) for bank in range(BANKS)]
+        self.index = IndexPort(self.rng)
+        self.ready = False
+        self.ready_delay = 20
+
+    async def start(self):
+        # reset from time zero, because some bound checkers watch before the first reset
+        self.dut.rst_n.value = 0
+        Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        await self.reset()
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.ready = False
+        dut.ready.value = 0
+        dut.scrub_interval.value = self.interval
+        for name in AUDIT_INPUTS:
+            getattr(dut, name).value = 0
+        dut.prefetch_count.value = sum(2 << (2 * bank) for bank in range(BANKS))
+        for name in ("index_read_grant", "index_read_valid", "index_read_data", "index_read_uncorrectable",
+                     "index_read_corrected", "scrub_ready", "scrub_done", "scrub_corrected",
+                     "scrub_uncorrectable", "scrub_written", "quarantined", "sweeping"):
+            getattr(dut, name).value = 0
+        dut.free_count.value = sum(NEUTRAL_FREE << (11 * bank) for bank in range(BANKS))
+        self.timebase = Timebase(self.timebase.latency)
+        self.drive_timebase()
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+        # the blocks behind the scrubber start afresh as well
+        self.banks = [BankPort(bank, self.rng) for bank in range(BANKS)]
+        index_idle = self.index.idle
+        self.index = IndexPort(self.rng)
+        self.index.idle = index_idle
+        self.ready_at = self.cycle + self.ready_delay
+
+    def drive_timebase(self):
+        dut = self.dut
+        timebase = self.timebase
+        dut.phase.value = timebase.phase
+        dut.boundary.value = int(timebase.phase == 0)
+        dut.settle.value = int(timebase.phase == 5)
+        dut.write_ptr.value = timebase.write
+        dut.trigger_ptr.value = timebase.trigger
+        dut.expiry_ptr.value = timebase.expiry
+
+    def signal(self, name):
+        return int(getattr(self.dut, name).value)
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        self.timebase.advance()
+        self.drive_timebase()
+        self.ready = self.cycle >= self.ready_at
+        dut.ready.value = int(self.ready)
+
+        # bank results and state
+        done = corrected = uncorrectable = written = quarantined = sweeping = 0
+        for port in self.banks:
+            if port.raise_quarantine:
+                port.raise_quarantine = False
+                port.quarantine(self.cycle, self.timebase)
+            if port.sweep_left:
+                port.sweep_left -= 1
+                if not port.sweep_left:
+                    port.quarantined = False
+                    port.noted = None
+            while port.pending and port.pending[0][0] < self.cycle:
+                raise ScrubError(f"bank {port.bank}: result missed")
+            if port.pending and port.pending[0][0] == self.cycle:
+                _, link, entry = port.pending.popleft()
+                kind = port.errors.pop((link, entry), None)
+                done |= 1 << port.bank
+                corrected |= int(kind == "single") << port.bank
+                uncorrectable |= int(kind == "double") << port.bank
+                written |= int(kind == "single") << port.bank
+            quarantined |= int(port.quarantined) << port.bank
+            sweeping |= int(port.sweep_left > 0) << port.bank
+        dut.scrub_done.value = done
+        dut.scrub_corrected.value = corrected
+        dut.scrub_uncorrectable.value = uncorrectable
+        dut.scrub_written.value = written
+        dut.quarantined.value = quarantined
+        dut.sweeping.value = sweeping
+        dut.prefetch_count.value = sum((0 if port.quarantined else 2) << (2 * port.bank) for port in self.banks)
+
+        # index presentation two cycles after the grant
+        index = self.index
+        dut.index_read_valid.value = 0
+        if index.presents and index.presents[0][0] == self.cycle:
+            _, slot, data, corrected_mask, uncorrectable_mask = index.presents.popleft()
+            dut.index_read_valid.value = 1
+            dut.index_read_data.value = data
+            dut.index_read_corrected.value = corrected_mask
+            dut.index_read_uncorrectable.value = uncorrectable_mask
+
+        # grants follow the requests of this cycle
+        await Timer(1, unit="ns")
+        ready_mask = 0
+        for port in self.banks:
+            port.offer()
+            if self.signal("scrub_valid") >> port.bank & 1:
+                link = bit(self.signal("scrub_link"), port.bank)
+                if port.granted[link] and not port.sweep_left and self.ready:
+                    ready_mask |= 1 << port.bank
+        dut.scrub_ready.value = ready_mask
+        index_grant = int(self.ready and self.signal("index_read_request") and self.rng.random() < index.idle)
+        dut.index_read_grant.value = index_grant
+
+        await ReadOnly()
+        self.sample(ready_mask, index_grant)
+
+    def sample(self, ready_mask, index_grant):
+        dut = self.dut
+        valid = self.signal("scrub_valid")
+        links = self.signal("scrub_link")
+        entries = int(dut.scrub_entry.value)
+        rebuild = self.signal("scrub_rebuild")
+        quarantine = self.signal("scrub_quarantine")
+        if not self.ready and (rebuild or quarantine or self.signal("index_write_request")):
+            raise ScrubError(f"cycle {self.cycle}: rebuild, quarantine or index write while ready is low")
+
+        for port in self.banks:
+            if bit(valid, port.bank) and bit(ready_mask, port.bank):
+                link = bit(links, port.bank)
+                entry = (entries >> (10 * port.bank)) & (DEPTH - 1)
+                walker = port.link if link else port.data
+                self.check_rate(walker, self.cycle)
+                walker.step(self.cycle, entry)
+                port.pending.append((self.cycle + BANK_DONE, link, entry))
+            if bit(quarantine, port.bank):
+                port.quarantine_requests.append(self.cycle)
+                port.raise_quarantine = True
+            if bit(rebuild, port.bank):
+                self.check_rebuild(port)
+
+        index = self.index
+        if index_grant:
+            slot = self.signal("index_read_slot")
+            self.check_rate(index.walker, self.cycle)
+            index.walker.step(self.cycle, slot)
+            data = random_slot(self.rng)
+            corrected_mask = index.corrected.pop(slot, 0)
+            uncorrectable_mask = index.uncorrectable.pop(slot, 0)
+            index.presents.append((self.cycle + INDEX_PRESENT, slot, data, corrected_mask, uncorrectable_mask))
+            select = corrected_mask & ~uncorrectable_mask
+            if select:
+                index.writes.append((self.cycle + INDEX_WRITE, slot, select, data))
+            for bank in range(BANKS):
+                if uncorrectable_mask & list_select(bank):
+                    self.banks[bank].expected_quarantine = self.cycle + INDEX_PRESENT
+
+        write_request = self.signal("index_write_request")
+        due = index.writes[0] if index.writes and index.writes[0][0] == self.cycle else None
+        if index.writes and index.writes[0][0] < self.cycle:
+            raise ScrubError(f"index write-back of slot {index.writes[0][1]} missing in cycle {index.writes[0][0]}")
+        if write_request and not due:
+            raise ScrubError(f"cycle {self.cycle}: index write of slot {self.signal('index_write_slot')} not expected")
+        if due and not write_request:
+            raise ScrubError(f"cycle {self.cycle}: index write-back of slot {due[1]} missing")
+        if due:
+            index.writes.popleft()
+            seen = (self.signal("index_write_slot"), self.signal("index_write_select"), int(dut.index_write_data.value))
+            if seen != due[1:]:
+                raise ScrubError(f"cycle {self.cycle}: index write {seen[:2]}, expected {due[1:3]}, data equal {seen[2] == due[3]}")
+            index.written.append(due[1])
+
+    def check_rate(self, walker, cycle):
+        if walker.steps and cycle - walker.steps[-1] < self.interval:
+            raise ScrubError(
+                f"{walker.name}: steps in cycles {walker.steps[-1]} and {cycle} with scrub_interval {self.interval}"
+            )
+
+    def check_rebuild(self, port):
+        where = f"cycle {self.cycle}: scrub_rebuild of bank {port.bank}"
+        if not port.quarantined or port.sweep_left:
+            raise ScrubError(f"{where} while the bank is {'sweeping' if port.sweep_left else 'in service'}")
+        _, noted_write, expiry_then = port.noted
+        if not self.timebase.passed(noted_write, expiry_then):
+            raise ScrubError(
+                f"{where} with expiry at {self.timebase.expiry}, before it passed crossing {noted_write}"
+            )
+        port.rebuilds.append(self.cycle)
+        port.sweep_left = SWEEP_CYCLES
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        raise ScrubError(f"{what} not seen within {limit} cycles")
+
+
+def check_no_quarantine(bench):
+    for port in bench.banks:
+        if port.quarantine_requests or port.rebuilds:
+            raise ScrubError(
+                f"bank {port.bank}: quarantine requests {port.quarantine_requests}, rebuilds {port.rebuilds} "
+                "without any fault"
+            )
+
+
+def check_passes(walkers, passes):
+    short = [f"{walker.name} {walker.passes}" for walker in walkers if walker.passes < passes]
+    if short:
+        raise ScrubError(f"fewer than {passes} passes: {', '.join(short)}")
+
+
+def all_walkers(bench):
+    return [walker for port in bench.banks for walker in (port.data, port.link)] + [bench.index.walker]
+
+
+def design_passes(dut):
+    counters = []
+    for bank in range(BANKS):
+        unit = dut.u_scrubber.g_bank[bank]
+        counters += [unit.u_data_walker.passes, unit.u_link_walker.passes]
+    return [int(counter.value) for counter in counters + [dut.u_scrubber.u_index_walker.u_walker.passes]]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def walk_every_entry(dut):
+    bench = ScrubberBench(dut, 31)
+    await bench.start()
+    await bench.run(2 * 2 * DEPTH + 400)
+    check_passes(all_walkers(bench), 2)
+    check_no_quarantine(bench)
+
+    # an idle bank alternates its two walkers, so each pass takes 2 x 1,024 cycles
+    for port in bench.banks:
+        for walker in (port.data, port.link):
+            if walker.steps[2 * DEPTH - 1] - walker.steps[0] > 2 * 2 * DEPTH:
+                raise ScrubError(f"{walker.name}: two passes took {walker.steps[2 * DEPTH - 1] - walker.steps[0]} cycles")
+
+    # the pass counters of the design count the same passes
+    await bench.step()
+    model = [walker.passes for walker in all_walkers(bench)]
+    if design_passes(dut) != model:
+        raise ScrubError(f"pass counters {design_passes(dut)}, expected {model}")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def walk_granted_slots_only(dut):
+    bench = ScrubberBench(dut, 32)
+    await bench.start()
+    for port in bench.banks:
+        port.idle = (0.3, 0.5)
+    bench.index.idle = 0.25
+    await bench.run(9000)
+    check_passes(all_walkers(bench), 1)
+    check_no_quarantine(bench)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def interval_spacing(dut):
+    bench = ScrubberBench(dut, 33)
+    await bench.start()
+    for interval in (1, 2, 3, 7, 40, 255):
+        bench.interval = interval
+        await bench.reset()
+        await bench.run(bench.ready_delay + 60 * max(interval, 2))
+        for walker in all_walkers(bench):
+            gaps = [later - earlier for earlier, later in zip(walker.steps, walker.steps[1:])]
+            if len(gaps) < 20:
+                raise ScrubError(f"{walker.name}: {len(walker.steps)} steps at scrub_interval {interval}")
+            # every slot is idle, so the walker is held back by the interval alone
+            if sum(gaps) / len(gaps) > 2 * max(interval, 2) + 2:
+                raise ScrubError(f"{walker.name}: mean step gap {sum(gaps) / len(gaps):.1f} at interval {interval}")
+    check_no_quarantine(bench)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def index_write_back(dut):
+    bench = ScrubberBench(dut, 34)
+    await bench.start()
+    rng = bench.rng
+    expected = set()
+    for slot in range(SLOTS):
+        corrected = rng.getrandbits(6) if rng.random() < 0.5 else 0
+        # uncorrectable only in the counts and drop mask, so no bank is quarantined
+        uncorrectable = rng.getrandbits(2) if rng.random() < 0.3 else 0
+        bench.index.corrected[slot] = corrected
+        bench.index.uncorrectable[slot] = uncorrectable
+        if corrected & ~uncorrectable:
+            expected.add(slot)
+    await bench.run_until(lambda: bench.index.walker.passes >= 1, 4 * SLOTS, "one index pass")
+    await bench.run(8)
+    if set(bench.index.written) != expected:
+        raise ScrubError(f"index write-backs of slots {sorted(set(bench.index.written) ^ expected)} wrong")
+    check_no_quarantine(bench)
+
+
+async def quarantine_by_index(bench, bank, slot):
+    bench.index.uncorrectable[slot] = list_select(bank) | (bench.index.uncorrectable.get(slot, 0))
+    port = bench.banks[bank]
+    await bench.run_until(lambda: port.quarantine_requests, 4 * SLOTS, f"scrub_quarantine of bank {bank}")
+    delay = port.quarantine_requests[0] - port.expected_quarantine
+    if not 0 <= delay <= QUARANTINE_LIMIT:
+        raise ScrubError(f"scrub_quarantine of bank {bank} {delay} cycles after the slot was presented")
+
+
+async def wait_rebuild(bench, port, hold):
+    # hold the expiry pointer, see that nothing happens, then let it pass the noted crossing
+    bench.timebase.hold_expiry = True
+    await bench.run(hold)
+    if port.rebuilds:
+        raise ScrubError(f"bank {port.bank} rebuilt while the expiry pointer was held")
+    bench.timebase.hold_expiry = False
+    _, noted, expiry_then = port.noted
+    await bench.run_until(
+        lambda: bench.timebase.passed(noted, expiry_then), 64 * 8 * 2, f"expiry past crossing {noted}"
+    )
+    passed_at = bench.cycle
+    await bench.run_until(lambda: port.rebuilds, REBUILD_LIMIT, f"scrub_rebuild of bank {port.bank}")
+    return port.rebuilds[0] - passed_at
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def list_error_quarantines_and_rebuilds(dut):
+    bench = ScrubberBench(dut, 35)
+    await bench.start()
+    await bench.run(200)
+    bench.timebase.hold_expiry = True
+    await quarantine_by_index(bench, 2, (bench.index.walker.next + 20) % SLOTS)
+    await bench.run(4)
+    others = [port.bank for port in bench.banks if port.quarantine_requests and port.bank != 2]
+    if others or not bench.banks[2].quarantined:
+        raise ScrubError(f"list error of bank 2 quarantined banks {others} and bank 2 {bench.banks[2].quarantined}")
+    await wait_rebuild(bench, bench.banks[2], 600)
+
+    # back in service after the sweep, and walked again
+    await bench.run(SWEEP_CYCLES + 2 * 2 * DEPTH + 200)
+    if bench.banks[2].quarantined or len(bench.banks[2].rebuilds) != 1:
+        raise ScrubError(f"bank 2 rebuilds {bench.banks[2].rebuilds}")
+    check_passes([bench.banks[2].data, bench.banks[2].link], 2)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def rebuild_one_bank(dut):
+    bench = ScrubberBench(dut, 36)
+    await bench.start()
+    await bench.run(300)
+    bench.timebase.hold_expiry = True
+    port = bench.banks[1]
+    port.raise_quarantine = True
+    await bench.step()
+    await wait_rebuild(bench, port, 800)
+    await bench.run(SWEEP_CYCLES + 100)
+    if port.quarantined or len(port.rebuilds) != 1:
+        raise ScrubError(f"bank 1 rebuilds {port.rebuilds}, quarantined {port.quarantined}")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def rebuild_two_banks(dut):
+    bench = ScrubberBench(dut, 37)
+    await bench.start()
+    await bench.run(300)
+    bench.timebase.hold_expiry = True
+
+    # two banks at once, and a third some crossings later with its own noted pointer
+    for bank in (0, 3):
+        bench.banks[bank].raise_quarantine = True
+    await bench.run(5 * 8)
+    bench.banks[2].raise_quarantine = True
+    await bench.step()
+    await bench.run(500)
+    bench.timebase.hold_expiry = False
+    await bench.run_until(
+        lambda: all(bench.banks[bank].rebuilds for bank in (0, 2, 3)), 64 * 8 * 2, "rebuild of banks 0, 2 and 3"
+    )
+    await bench.run(SWEEP_CYCLES + 100)
+    for port in bench.banks:
+        if len(port.rebuilds) != (0 if port.bank == 1 else 1) or port.quarantined:
+            raise ScrubError(f"bank {port.bank} rebuilds {port.rebuilds}, quarantined {port.quarantined}")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def second_fault_while_waiting(dut):
+    bench = ScrubberBench(dut, 38)
+    await bench.start()
+    await bench.run(300)
+    bench.timebase.hold_expiry = True
+    port = bench.banks[1]
+    port.raise_quarantine = True
+    await bench.run(3 * 8)
+    noted = port.noted
+
+    # an uncorrectable list word of the waiting bank changes nothing, whether it is requested again or not
+    slot = (bench.index.walker.next + 5) % SLOTS
+    bench.index.uncorrectable[slot] = list_select(1)
+    await bench.run_until(lambda: slot not in bench.index.uncorrectable, 4 * SLOTS, f"index walk over slot {slot}")
+    await bench.run(QUARANTINE_LIMIT)
+    if port.noted != noted:
+        raise ScrubError("bank model lost its quarantine start")
+    await wait_rebuild(bench, port, 400)
+    await bench.run(SWEEP_CYCLES + 100)
+    if len(port.rebuilds) != 1 or port.quarantined:
+        raise ScrubError(f"bank 1 rebuilds {port.rebuilds}, quarantined {port.quarantined}")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def reset_during_wait(dut):
+    bench = ScrubberBench(dut, 39)
+    await bench.start()
+    await bench.run(300)
+    bench.timebase.hold_expiry = True
+    bench.banks[2].raise_quarantine = True
+    await bench.run(400)
+
+    # after the reset the bank is in service again, so no rebuild may follow
+    await bench.reset()
+    await bench.run(2000)
+    check_no_quarantine(bench)
+    for walker in (bench.banks[2].data, bench.banks[2].link, bench.index.walker):
+        if len(walker.steps) < 100:
+            raise ScrubError(f"{walker.name} took {len(walker.steps)} steps after the reset")
+
+    # and a new quarantine is handled from scratch
+    bench.timebase.hold_expiry = True
+    port = bench.banks[2]
+    port.raise_quarantine = True
+    await bench.step()
+    await wait_rebuild(bench, port, 300)
