@@ -52,16 +52,39 @@ CASES = [
     ("top_targets", "event_latency"),
     ("top_targets", "service_latency"),
     # upset target and double errors
+    ("top_upset_target", "upset_target"),
+    ("top_upset_target", "upset_target_lite"),
+    ("top_upset_target", "double_errors"),
     # scrubber collisions
+    ("top_scrub", "scrub_collisions"),
     # quarantine, rebuild and audit
+    ("top_quarantine", "quarantine_rebuild"),
+    ("top_quarantine", "two_banks_quarantined"),
+    ("top_quarantine", "reset_during_rebuild"),
+    ("top_quarantine", "audit_repairs_usage"),
+    ("top_quarantine", "quarantine_until_reset"),
     # pointer copies
+    ("top_pointers", "pointer_copies"),
 ]
 
 # cases that apply to one build only, with the reason
-ONLY = {}
+ONLY = {
+    "scrub_collisions": (("default",), "the lite build places no scrubber, so no scrub correction meets anything"),
+    "quarantine_rebuild": (("default",), "the lite build has no scrubber, so a quarantined bank is never rebuilt"),
+    "two_banks_quarantined": (("default",), "the lite build has no scrubber, so a quarantined bank is never rebuilt"),
+    "reset_during_rebuild": (("default",), "the lite build has no scrubber, so no rebuild runs"),
+    "audit_repairs_usage": (("default",), "the lite build has no scrubber, so no audit runs"),
+    "quarantine_until_reset": (("lite",), "with the scrubber a quarantined bank is rebuilt"),
+    "upset_target": (("default",), "the target needs the scrubber and the pointer copies of the default build"),
+    "upset_target_lite": (("lite",), "flips accumulate with no scrubber, in memories only"),
+    "pointer_copies": (("default",), "the lite build has one copy of each triplicated register, so none is outvoted"),
+}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {}
+KNOWN = {
+    ("default", "scrub_collisions"): "the traffic of the case has not yet made a read and a splice meet a pending "
+                                     "scrub correction of the same word",
+}
 
 BUILD_ARGS = [
     "--assert",
