@@ -28,6 +28,12 @@ UNITS = {
     "release": "dv/tests/test_top.py::test_top[default-smoke]",
     "service": "dv/tests/test_top.py::test_top[default-register_readback]",
     "regs": "dv/tests/test_top.py::test_top[default-register_readback]",
+    "scrubber": "dv/unit/scrubber/test_scrubber.py",
+}
+
+# files whose faults only a top-level case can reach, because the unit bench drives them neutral
+FILE_TESTS = {
+    "rtl/scrubber/khb_scrub_audit.sv": "dv/tests/test_top.py::test_top[default-audit_repairs_usage]",
 }
 
 # fixed list of fault operators, tried in this order
@@ -56,9 +62,9 @@ LVALUE = re.compile(r"^\s*[A-Za-z_][\w.\[\]:' +-]*$")
 CONTROL = re.compile(r"\b(if|case|valid|ready|grant|request|enable|state|full|empty|pop|push|advance|select)\b|_valid|_ready|_request|_grant")
 
 
-def candidates():
+def candidates(units):
     lines = []
-    for unit in UNITS:
+    for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             if path.name == "khb_pkg.sv":
                 continue
@@ -95,11 +101,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", required=True, help="readable seed name")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", default="", help="comma-separated units to draw from, all when empty")
     arguments = parser.parse_args()
 
     rows = TABLE.read_text().splitlines()[2:] if TABLE.exists() else []
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in rows}
-    pool = [line for line in candidates() if (line[1], str(line[2])) not in taken]
+    units = [unit for unit in arguments.units.split(",") if unit] or list(UNITS)
+    pool = [line for line in candidates(units) if (line[1], str(line[2])) not in taken]
     control = [line for line in pool if line[3] == "control"]
     data = [line for line in pool if line[3] == "data"]
     drawn = shuffled(control, arguments.seed + "-control", arguments.count // 2)
@@ -110,7 +118,8 @@ def main():
         for row in rows:
             table.write(row + "\n")
         for index, (unit, path, number, kind, old, new) in enumerate(drawn, len(rows) + 1):
-            table.write(f"M{index:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old}\t{new}\t{UNITS[unit]}\n")
+            test = FILE_TESTS.get(path, UNITS[unit])
+            table.write(f"M{index:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old}\t{new}\t{test}\n")
     print(f"{len(drawn)} rows added, {len(rows) + len(drawn)} in {TABLE.relative_to(ROOT)}")
 
 
