@@ -48,3 +48,48 @@ clean:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units "$$(paste -sd, dv/mutants/units.txt)" --jobs $(JOBS)
+
+# synthesis to the asap7 slow corner, three-copy check, and timing of the default build
+FLOW_HOME ?= /opt/orfs/flow
+STA ?= sta
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_DFF_LIB := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYN_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+	$(SYN_DFF_LIB)
+SYN_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram_256x64.lib $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+COPIES_default := 3
+COPIES_lite := 1
+
+.PHONY: synth timing $(addprefix synth-,$(VARIANTS))
+
+synth: $(addprefix synth-,$(VARIANTS))
+
+$(addprefix synth-,$(VARIANTS)): synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	KHB_SYN_OUT=$(BUILD_DIR)/synth/$* KHB_SYN_PARAMS="$(SLANG_PARAMS_$*)" KHB_CELL_LIBS="$(SYN_CELL_LIBS)" \
+		KHB_MACRO_LIBS="$(SYN_MACRO_LIBS)" KHB_DFF_LIB=$(SYN_DFF_LIB) \
+		$(YOSYS) -q -l $(BUILD_DIR)/synth/$*/yosys.log -c syn/khb_synth.tcl > /dev/null
+	$(PYTHON) syn/cell_report.py --stat $(BUILD_DIR)/synth/$*/stat.json --liberty $(SYN_DFF_LIB) \
+		--output $(BUILD_DIR)/synth/$*/cells.txt
+	$(PYTHON) syn/tmr_check.py --registers $(BUILD_DIR)/synth/$*/tmr_modules.json \
+		--netlist $(BUILD_DIR)/synth/$*/khb_top.v --liberty $(SYN_DFF_LIB) --copies $(COPIES_$*)
+
+timing: synth-default
+	KHB_STA_NETLIST=$(BUILD_DIR)/synth/default/khb_top.v KHB_STA_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" \
+		KHB_STA_SDC=syn/khb.sdc KHB_STA_REPORT=$(BUILD_DIR)/synth/default/timing.txt \
+		$(STA) -no_splash -exit syn/khb_sta.tcl > $(BUILD_DIR)/synth/default/sta.log 2>&1 \
+		|| { tail -n 5 $(BUILD_DIR)/synth/default/sta.log; exit 1; }
+	@sed -n '/^setup at/,$$p' $(BUILD_DIR)/synth/default/sta.log
+
+# proof harness at 2 banks of 16 entries, selected by KHB_PROOF_SIZE in khb_pkg
+FORMAL_HARNESS := dv/formal/khb_proof_harness.sv
+FORMAL_TOP := khb_proof_harness
+
+.PHONY: formal-elab
+formal-elab:
+	@mkdir -p $(BUILD_DIR)/formal
+	$(YOSYS) -q -l $(BUILD_DIR)/formal/elab.log -p "read_slang -D KHB_PROOF_SIZE --top $(FORMAL_TOP) \
+		-f $(DESIGN_LIST) $(FORMAL_HARNESS); hierarchy -check -top $(FORMAL_TOP); proc; flatten; check -assert" \
+		> /dev/null
+	@echo "formal-elab: $(FORMAL_TOP) builds at the proof size"

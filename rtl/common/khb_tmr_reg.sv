@@ -15,6 +15,8 @@ module khb_tmr_reg #(
   (* keep *)logic [WIDTH-1:0] copy[COPIES]  /* verilator public_flat_rw */;
   logic [WIDTH-1:0] held[COPIES];
 
+  // The keep on the process reaches the flip-flops. On the array alone it only saves the net
+  // names, and synthesis still merges the copies because they share clock, reset and next.
   for (genvar index = 0; index < COPIES; index++) begin : g_copy
     (* keep *)
     always_ff @(posedge clk) begin
@@ -30,20 +32,10 @@ module khb_tmr_reg #(
   // the keep attributes and let the copies merge.
   assign held = copy;
 
+  // One majority gate per bit. The next-state logic behind it is single, so voters per copy
+  // would meet again in one gate and add area without removing the single point.
   if (TRIPLICATE) begin : g_vote
-    (* keep *) logic [WIDTH-1:0] voted[COPIES];
-
-    // one voter per copy
-    for (genvar index = 0; index < COPIES; index++) begin : g_voter
-      (* keep *)
-      always_comb begin
-        voted[index] = (held[0] & held[1]) | (held[1] & held[2]) | (held[0] & held[2]);
-      end
-    end
-
-    // The consumer logic is single, so the three voter outputs meet in one more majority gate
-    // to keep a transient on one voter from reaching the next state.
-    assign value = (voted[0] & voted[1]) | (voted[1] & voted[2]) | (voted[0] & voted[2]);
+    assign value = (held[0] & held[1]) | (held[1] & held[2]) | (held[0] & held[2]);
     assign disagree = (held[0] != held[1]) || (held[1] != held[2]);
   end else begin : g_single
     assign value = held[0];
