@@ -765,6 +765,7 @@ module khb_bank
   assign bank_bus.scrub_corrected = scrub_queue_leave ? scrub_queue_corrected[0] : scrub2_corrected;
   assign bank_bus.scrub_uncorrectable = scrub_queue_leave ? scrub_queue_uncorrectable[0] :
       scrub2_uncorrectable;
-  assign bank_bus.scrub_written = scrub_queue_leave ? scrub_queue_written[0] : scrub2_hit;
+  assign bank_bus.scrub_written = scrub_queue_leave && scrub_queue_written[0] &&
+      scrub_queue_corrected[0] && !scrub_queue_uncorrectable[0];
 
 endmodule

@@ -643,7 +643,7 @@ async def scrub_words(dut):
                 f"expected {stored:#x}"
             )
         written = [cycle for cycle in bench.scrub_writes if bench.scrub_accepted[-1] <= cycle]
-        if not result["corrected"] or result["uncorrectable"] or not written:
+        if not result["corrected"] or result["uncorrectable"] or written:
             raise BankModelError(f"scrub of a single error reported {result}, written pulses {bench.scrub_writes}")
 
     # a double error is reported and its stored bits are kept
@@ -889,6 +889,11 @@ def judge_write(watch, result, counted, link, competing):
     if kind == "single" and not writebacks and write_cycle < read_cycle:
         raise BankModelError(f"{where}: corrected word never written back")
 
+    # scrub_written comes with the result exactly when the write-back was dropped for the newer write
+    dropped = kind == "single" and not writebacks and read_cycle < write_cycle
+    if result["written"] != int(dropped) or (dropped and result["written_at"] != [result["done_at"]]):
+        raise BankModelError(f"{where}: scrub_written at {result['written_at']}, dropped write-back {dropped}")
+
     # the competing value survives
     if watch.stored() != final or classify(final, watch.width)[0] != "clean":
         raise BankModelError(f"{where}: word left as {watch.stored():#x}, expected {final:#x}")
@@ -918,7 +923,7 @@ async def calibrate_scrub(bench, link, entry, bit):
     reads, writes = watch.reads(), watch.writes()
     if len(reads) != 1 or len(writes) != 1 or watch.stored() != original:
         raise BankModelError(f"uncontested scrub of entry {entry}: accesses {watch.events}")
-    if not result["corrected"] or result["uncorrectable"] or result["written"] != 1:
+    if not result["corrected"] or result["uncorrectable"] or result["written"] != 0:
         raise BankModelError(f"uncontested scrub of entry {entry} reported {result}")
     return reads[0][0], writes[0][0]
 
@@ -967,7 +972,7 @@ async def scrub_meets_read(dut):
             writes = watch.writes()
             if len(watch.reads()) != 2 or len(writes) != 1 or writes[0][1] != original:
                 raise BankModelError(f"{where}: expected two reads and one write-back of {original:#x}")
-            if not result["corrected"] or result["uncorrectable"] or result["written"] != 1:
+            if not result["corrected"] or result["uncorrectable"] or result["written"] != 0:
                 raise BankModelError(f"{where}: scrub of a single error met by a read")
             if watch.stored() != original:
                 raise BankModelError(f"{where}: word left as {watch.stored():#x}")
@@ -1165,6 +1170,6 @@ async def scrub_meets_release(dut):
                 writes = watch.writes()
                 if len(watch.reads()) != 1 or len(writes) != 1 or writes[0][1] != original:
                     raise BankModelError(f"{where}: expected the scrub read and its write-back alone")
-                if not result["corrected"] or result["uncorrectable"] or watch.stored() != original:
+                if not result["corrected"] or result["uncorrectable"] or result["written"] or watch.stored() != original:
                     raise BankModelError(f"{where}: correction lost in a release")
     await bench.take_everything("release_walk")
