@@ -34,6 +34,18 @@ module khb_audit_checker
 
   localparam int COUNT_W = POSITION_W;
 
+  // Checks wait for the first reset, because a clock edge can come before the testbench drives
+  // rst_n and the state below is not defined until then.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // own view of the pass
   logic [POSITION_W-1:0] walked;
   logic in_order;
@@ -74,22 +86,26 @@ module khb_audit_checker
   end
 
   walker_holds_between_passes :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && pass_hold |-> walking);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_valid && pass_hold |-> walking);
 
   return_starts_with_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       return_valid && return_group == '0 |-> release_clear && !release_lost);
 
   reload_from_trusted_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) reload_valid |-> $past(scanning && trusted));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reload_valid |-> $past(
+      scanning && trusted
+  ));
 
   reload_after_whole_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       reload_valid |-> walked == POSITION_W'(NUM_SLOTS) && in_order &&
       unknown_met == lost_after_walk);
 
   no_reload_without_lost_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) reload_valid |-> counts_lost_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reload_valid |-> counts_lost_seen);
 
   int shared_sum;
 
@@ -103,7 +119,7 @@ module khb_audit_checker
   end
 
   shared_exact_after_reload :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       reload_valid
   ) |-> int'(shared) == shared_sum);
 
@@ -141,19 +157,21 @@ module khb_audit_checker
         USAGE_W'(splice_count[bank]) + live[bank];
 
     entries_accounted :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         live_known[bank] && !bank_quarantined[bank] && !bank_sweeping[bank] && !release_clear |->
         total == USAGE_W'(BANK_DEPTH));
 
     mismatch_in_service :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_mismatch[bank] |-> !$past(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        bank_mismatch[bank] |-> !$past(
         bank_quarantined[bank]
     ) && !$past(
         bank_sweeping[bank]
     ));
 
     mismatch_only_when_unaccounted :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_mismatch[bank] |-> !$past(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        bank_mismatch[bank] |-> !$past(
         live_known[bank]
     ));
   end

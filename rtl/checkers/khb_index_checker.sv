@@ -2,7 +2,8 @@ module khb_index_checker
   import khb_pkg::*;
 #(
     localparam int NUM_CLIENTS = 4,
-    localparam int CLIENT_RELEASE = 1
+    localparam int CLIENT_RELEASE = 1,
+    localparam int CLIENT_W = $clog2(NUM_CLIENTS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,10 @@ module khb_index_checker
     input logic [NUM_CLIENTS-1:0] write_request,
     input logic [NUM_CLIENTS-1:0][CROSSING_W-1:0] write_slot,
     input slot_select_t [NUM_CLIENTS-1:0] write_select,
+    input logic [CLIENT_W-1:0] stage3_client,
+    input logic write_valid,
+    input logic [CROSSING_W-1:0] write_slot_now,
+    input slot_select_t write_select_now,
     input slot_t presented_data,
     input slot_select_t presented_uncorrectable,
     input logic [CROSSING_W-1:0] stage2_slot,
@@ -26,6 +31,8 @@ module khb_index_checker
 
   localparam int CLIENT_ADMISSION = 0;
   localparam int CLIENT_READER = 2;
+  localparam int CLIENT_SCRUB = 3;
+  localparam int HISTORY_DEPTH = 3;
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
 
@@ -153,6 +160,76 @@ module khb_index_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid != '0 && !presented_uncorrectable.drop_mask |->
       presented_data.drop_mask == expected.drop_mask);
+
+  // The scrub checks below wait for the first reset, because the write stage is not defined
+  // before the testbench drives rst_n.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // stores by other clients in the last three cycles
+  logic scrub_store;
+  logic [HISTORY_DEPTH-1:0] history_valid;
+  logic [HISTORY_DEPTH-1:0][CROSSING_W-1:0] history_slot;
+  slot_select_t [HISTORY_DEPTH-1:0] history_select;
+  slot_select_t newer_select;
+
+  assign scrub_store = write_valid && stage3_client == CLIENT_W'(CLIENT_SCRUB);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      history_valid <= '0;
+    end else begin
+      history_valid <= {history_valid[HISTORY_DEPTH-2:0], store_valid && !scrub_store};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    history_slot   <= {history_slot[HISTORY_DEPTH-2:0], store_slot};
+    history_select <= {history_select[HISTORY_DEPTH-2:0], store_select};
+  end
+
+  // A store in the grant cycle counts as newer, because the ram read of that cycle returns the
+  // old word.
+  always_comb begin
+    newer_select = '0;
+    for (int age = 0; age < HISTORY_DEPTH; age++) begin
+      if (history_valid[age] && history_slot[age] == write_slot_now) begin
+        newer_select = newer_select | history_select[age];
+      end
+    end
+  end
+
+  // slot presented to the scrub one cycle before its write
+  logic scrub_presented;
+  slot_select_t scrub_presented_uncorrectable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_presented <= 1'b0;
+    end else begin
+      scrub_presented <= read_valid[CLIENT_SCRUB];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scrub_presented_uncorrectable <= presented_uncorrectable;
+  end
+
+  // scrub write-back
+  scrub_keeps_newer_writes :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      scrub_store |-> (write_select_now & newer_select) == '0);
+
+  scrub_skips_uncorrectable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      scrub_store |-> scrub_presented && (write_select_now & scrub_presented_uncorrectable) == '0);
 
 endmodule
 
