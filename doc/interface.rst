@@ -651,7 +651,9 @@ A scrub read is decoded like any other read of the word. A bank word with a
 single error is written back corrected, through the port of the word, in the
 first cycle that the port is free. The write-back is dropped when the word has
 been written after the scrub read, by an append, a splice onto the free-list
-tail or the relink sweep.
+tail or the relink sweep. On the bank interface (``khb_bank_if``),
+``scrub_written`` is valid only with ``scrub_done`` and is asserted exactly
+when the write-back of that result was dropped for this reason.
 
 The index presents the slot two cycles after the grant, with every write up to
 that cycle merged in. Exactly three cycles after the grant the scrubber writes
@@ -898,13 +900,25 @@ u_timebase.u_phase.copy[i]                     phase copy i
 ============================================== ========================================
 
 Codewords are systematic Hsiao codes with the check bits above the data, and
-the all-zero word is a valid codeword of zero data. One flipped bit in a word is
-corrected and counted, and two are flagged. A pointer copy i is 0, 1 or 2 with
+the all-zero word is a valid codeword of zero data. Data bit j has the j-th
+odd-weight column of at least three ones, with columns ordered by weight and
+then by value, and check bit i covers the data bits whose column has bit i set.
+One flipped bit in a word is corrected and counted, and two are flagged. A pointer copy i is 0, 1 or 2 with
 TRIPLICATE and 0 without it. An upset copy is rewritten from the majority at the
 next edge. A timebase copy that differs is counted in POINTER_DISAGREEMENTS
 once for every cycle in which any copy of the phase or the three pointers
 differs. A binding copy of a trigger queue entry that differs is counted in
 CORRECTED[10] instead, once for every cycle in which it differs.
+
+Every copy of a triplicated register is written from the same next value at
+every edge, and the logic sees the bitwise majority of the copies, formed by
+one majority gate per bit. An upset in one copy is therefore outvoted at once.
+A transient in a majority gate, or in the next-state logic behind it, is not
+masked. If it is captured at an edge it is written into all three copies, and
+the register keeps the wrong value, so a pointer or the phase can skip or
+repeat and a binding can name the wrong runs. Voters per copy would not remove
+this, because the next-state logic is single and their outputs would meet in
+one gate again.
 
 The event buffer index is the buffer position modulo 256, and runs are written
 in crossing order around it. The data-error bit is the uncorrectable flag of
@@ -930,3 +944,30 @@ g_bank[b].u_bank.u_checker.append_meetings             corrections met by an app
 g_bank[b].u_bank.u_checker.splice_meetings             link corrections met by a splice onto the entry
 g_bank[b].u_bank.u_checker.release_meetings            corrections met by the release of a list that starts or ends at the entry
 ====================================================== ==========================================================
+
+Proof sizes
+-----------
+
+Formal proofs run on the harness ``khb_proof_harness`` (``dv/formal``), which
+contains the timebase, admission, the crossing index, two banks, release and
+the crossing reader with their interfaces, and takes every other input from its
+ports. The proof sizes are selected by defining ``KHB_PROOF_SIZE`` when
+``khb_pkg`` is read. The define changes only the base constants below, and
+every other size is derived from them as in the default build, so the 16
+column reserves still equal one bank and the shared pool holds the rest.
+Without the define the package gives the default sizes, and the harness does
+not elaborate. ``make formal-elab`` reads the harness at the proof size.
+
+============== ======= =====
+constant       default proof
+============== ======= =====
+NUM_BANKS      4       2
+BANK_DEPTH     1,024   16
+NUM_SLOTS      512     32
+RESERVE        64      1
+LATENCY_MAX    500     20
+LATENCY_RESET  100     8
+============== ======= =====
+
+At the proof size the pool holds 16 entries, the slot deadline is 28, and
+crossing numbers and record stamps are 5 bits wide.
