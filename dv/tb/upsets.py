@@ -53,6 +53,7 @@ class Upsets:
     def __init__(self, env):
         self.env = env
         self.deposits = []
+        self.singles_made = 0
 
     def deposit(self, memory, index, bits):
         self.env.bench.actions.append(lambda: self._deposit(memory, index, tuple(bits)))
@@ -62,6 +63,27 @@ class Upsets:
         flip(memory_handle(env.dut, memory, index), bits)
         self.deposits.append((env.bench.cycle, memory, index, bits))
         env.upset(memory, index, bits, upset_source(memory))
+
+    def single(self, memory, index, bit):
+        # runs in a bench action, so that the check and the flip see the same word
+        handle = memory_handle(self.env.dut, memory, index)
+        if code_of(memory).decode(int(handle.value))[0] != CLEAN:
+            return False
+        self._deposit(memory, index, (bit,))
+        return True
+
+    def singles(self, words, rng):
+        """Flips one random bit in every clean word of ``words``, (memory, index) pairs listed by the action.
+
+        A word that still holds an error is skipped, so no word ever holds two flips.
+        """
+        def action():
+            flipped = 0
+            for memory, index in words():
+                flipped += self.single(memory, index, rng.randrange(code_of(memory).width))
+            self.singles_made += flipped
+
+        self.env.bench.actions.append(action)
 
     def double_in_data(self, memory, index, low=0):
         # a wrong re-encode would also change the contents
@@ -153,6 +175,8 @@ class Hsiao:
 # protected memories, with data width and depth
 MEMORY_SHAPES = {"data": (40, 1024), "link": (14, 1024), "list": (30, 512), "count": (96, 512), "drop": (16, 512)}
 NUM_BANKS = 4
+LIST_FIELD_W = 10
+LINK_COLUMN_W = 4
 CODES = {}
 
 
@@ -169,6 +193,24 @@ def code_of(memory):
 
 def memory_depth(memory):
     return MEMORY_SHAPES[memory_kind(memory)][1]
+
+
+def list_entries(dut, bank, slot):
+    """Entries of the list of ``bank`` in index slot ``slot``, head first, followed through corrected links."""
+    status, value, _ = code_of(f"list{bank}").decode(int(memory_handle(dut, f"list{bank}", slot).value))
+    if status == DOUBLE:
+        return []
+    head = value >> 2 * LIST_FIELD_W
+    count = value & ((1 << LIST_FIELD_W) - 1)
+    entries = []
+    entry = head
+    for _ in range(count):
+        entries.append(entry)
+        status, link, _ = code_of(f"link{bank}").decode(int(memory_handle(dut, f"link{bank}", entry).value))
+        if status == DOUBLE:
+            break
+        entry = link >> LINK_COLUMN_W
+    return entries
 
 
 def memory_names(kind):

@@ -81,10 +81,7 @@ ONLY = {
 }
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {
-    ("default", "scrub_collisions"): "the traffic of the case has not yet made a read and a splice meet a pending "
-                                     "scrub correction of the same word",
-}
+KNOWN = {}
 
 BUILD_ARGS = [
     "--assert",

@@ -58,6 +58,51 @@ LIST_FIELD_W = 10
 REGION_LOW = 29
 
 
+# walker kinds with the words each covers, for the coincidence estimate
+WALKER_WORDS = {"data": NUM_BANKS * 1024, "link": NUM_BANKS * 1024, "index": 6 * NUM_SLOTS}
+WALKER_STEPS = {"data": 1024, "link": 1024, "index": NUM_SLOTS}
+PASS_COUNTER_W = 16
+
+
+def walker_passes(dut):
+    scrubber = dut.g_scrubber.u_scrubber
+    passes = {"data": [], "link": [], "index": [int(scrubber.u_index_walker.u_walker.passes.value)]}
+    for bank in range(NUM_BANKS):
+        passes["data"].append(int(scrubber.g_bank[bank].u_data_walker.passes.value))
+        passes["link"].append(int(scrubber.g_bank[bank].u_link_walker.passes.value))
+    return passes
+
+
+def passes_between(first, last):
+    return {kind: [(end - start) % (1 << PASS_COUNTER_W) for start, end in zip(first[kind], last[kind])]
+            for kind in first}
+
+
+def expected_coincidences(pass_times, flip_rate, cycles):
+    total = sum(WALKER_WORDS.values())
+    weighted = sum(WALKER_WORDS[kind] * pass_times[kind] for kind in WALKER_WORDS)
+    return flip_rate ** 2 * cycles * weighted / (2 * total ** 2)
+
+
+def pass_problems(passes, cycles):
+    """Every walker ends at least one pass, and none ends more than one step a cycle allows."""
+    problems = []
+    for kind, counts in passes.items():
+        for walker, count in enumerate(counts):
+            name = f"{kind} walker" + (f" of bank {walker}" if kind != "index" else "")
+            if count < 1:
+                problems.append(f"{name} completed no pass in {cycles} cycles")
+            if count > cycles // WALKER_STEPS[kind] + 1:
+                problems.append(f"{name} completed {count} passes in {cycles} cycles")
+
+    # the two walkers of a bank share its one scrub request
+    for bank in range(NUM_BANKS):
+        shared = passes["data"][bank] + passes["link"][bank]
+        if shared > cycles // WALKER_STEPS["data"] + 2:
+            problems.append(f"walkers of bank {bank} completed {shared} passes together in {cycles} cycles")
+    return problems
+
+
 def singles_left(flips, kinds):
     flips.poll()
     counts = Counter()
@@ -242,6 +287,7 @@ async def upset_run(dut, name, weights, scrubbed):
     traffic.start()
     flips.start()
     first_cycle = bench.cycle
+    first_passes = walker_passes(dut) if scrubbed else None
     await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle)) >= 0,
                            (LATENCY + 10) * PHASES, "trigger pointer running")
     triggers.start()
@@ -249,6 +295,8 @@ async def upset_run(dut, name, weights, scrubbed):
                            "end of traffic")
     flips.stop()
     traffic.stop()
+    traffic_cycles = bench.cycle - first_cycle
+    passes = passes_between(first_passes, walker_passes(dut)) if scrubbed else None
     await bench.wait_crossings(LATENCY + 20)
     triggers.stop()
     await env.drain(10000)
@@ -307,6 +355,14 @@ async def upset_run(dut, name, weights, scrubbed):
     report(env, f"coincidences {len(flips.coincidences)}, expected {flips.expected_coincidences:.2f} in this run and "
                 f"{flips.expected_coincidences * scale:.2f} per {RUN_CROSSINGS} crossings, "
                 f"{flips.skipped} deposits moved off a double-error word")
+    if scrubbed:
+        pass_times = {kind: traffic_cycles * len(counts) / max(1, sum(counts)) for kind, counts in passes.items()}
+        expected = expected_coincidences(pass_times, 1 / FLIP_GAP, traffic_cycles)
+        report(env, f"walker passes in {traffic_cycles} cycles of traffic: "
+                    + ", ".join(f"{kind} {counts}" for kind, counts in passes.items()))
+        report(env, "mean pass time " + ", ".join(f"{kind} {time:.0f}" for kind, time in pass_times.items())
+                    + f" cycles, so the specification's estimate is E = {expected:.3f} coincidences "
+                    f"({expected * scale:.3f} per {RUN_CROSSINGS} crossings), counted {len(flips.coincidences)}")
     for flip in flips.coincidences:
         first = flip.word.flips[0]
         report(env, f"coincidence in {flip.memory}[{flip.index}] at cycle {flip.cycle}, {flip.cycle - first.cycle} "
@@ -324,6 +380,9 @@ async def upset_run(dut, name, weights, scrubbed):
         bench.check(found[SINGLE] == 0, f"{found[SINGLE]} single errors left after the final scrub pass")
     bench.check(not count_errors, f"{len(count_errors)} counter errors: {count_errors[:4]}")
     bench.check(not problems, f"{len(problems)} double-error problems, first {problems[:3]}")
+    if scrubbed:
+        walker_errors = pass_problems(passes, traffic_cycles)
+        bench.check(not walker_errors, f"{len(walker_errors)} walker pass errors: {walker_errors[:4]}")
     await env.finish()
 
 
