@@ -83,10 +83,12 @@ the cycle in which ``psel``, ``penable`` and ``pready`` are high.
 Ready and credit start
 ----------------------
 
-``ready`` is low during reset and stays low while the banks run their relink
-sweep and the index clears its 512 slots, which takes at least 1,024 cycles
-after reset. While ``ready`` is low no record is taken, no credit is given, no
-trigger is accepted and nothing is sent.
+``ready`` is low during reset and stays low while the banks run the relink
+sweep that follows reset and the index clears its 512 slots, which takes at
+least 1,024 cycles. While ``ready`` is low no record is taken, no credit is
+given, no trigger is accepted and nothing is sent. Once risen, ``ready`` falls
+only in reset. The relink sweep of a bank rebuilt by the scrubber leaves it
+high, and the other banks keep working during it.
 
 When ``ready`` rises, every column receives four credits, one on each of the
 four cycles that follow the first cycle with ``ready`` high. With ``ready``
@@ -544,7 +546,8 @@ single-bit error in any protected word          corrected in the output, CORRECT
 uncorrectable data word                         record sent with its flag, summary flag, UNCORRECTABLE[b], no quarantine. A scrub read counts it and keeps the stored bits.
 uncorrectable link word (any read or pop)       record not sent, walk of that bank stops, truncation bits for the records not copied, summary flag, bank quarantined, UNCORRECTABLE[4+b]
 uncorrectable link word found by a scrub read   bank quarantined, UNCORRECTABLE[4+b], stored bits kept
-uncorrectable slot codeword found by a scrub    not rewritten, UNCORRECTABLE[8], bank b quarantined for a list codeword of bank b
+scrubbed slot codeword uncorrectable, in use    not rewritten, UNCORRECTABLE[8], bank b quarantined for a list codeword of bank b
+scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as zero, UNCORRECTABLE[8], no quarantine
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
 uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11]
 quarantined bank in the default build           rebuilt once every crossing open at the quarantine is released
@@ -661,8 +664,22 @@ back the codewords that were presented as corrected and not uncorrectable,
 with the data it was presented. A codeword written by another client after the
 scrub read is never presented as corrected, so a newer write is never undone.
 
-A word that decoded as uncorrectable is never written back. Its stored bits
-are kept, and its error action is taken as for any other read.
+A slot that holds no crossing must contain zeros, because reset and every
+release clear it. When the index walker is presented a slot s with
+off(s) > off(write), taken with the pointers of the presentation cycle, the
+scrubber writes all six codewords back as the all-zero codeword three cycles
+after the grant, whatever they decoded to. No bank is quarantined for such a
+slot, and the audit is handed it as zeros with no uncorrectable codeword. The
+write cannot undo a newer one, even when the write pointer moves into the slot
+after the grant. A record is taken only for an open crossing, so no client
+writes the slot while it holds no crossing, and because the index serializes
+read-modify-writes, a client granted after the scrub read is presented the
+zeros. The only write that can land between the scrub read and the write-back
+is the clear of the slot's own release, because the expiry pointer moves one
+cycle after that clear, and the write-back repeats its zeros.
+
+Otherwise a word that decoded as uncorrectable is never written back. Its
+stored bits are kept, and its error action is taken as for any other read.
 
 Every scrub read is counted like any other read. A single error found by a
 walker adds one to CORRECTED[i], and an uncorrectable word one to
@@ -678,13 +695,14 @@ A bank is quarantined by any of these faults:
 fault                                     found by
 ========================================= ==========================================
 uncorrectable link word                   crossing reader, free-list pop or link walker
-uncorrectable list codeword of the bank   admission, release, crossing reader or index walker
+uncorrectable list codeword of the bank   admission, release, crossing reader, or index walker in a slot that holds a crossing
 uncorrectable free-list register          the bank itself
 free count that differs from the lists    accounting audit
 ========================================= ==========================================
 
-An uncorrectable list codeword of bank b that the index walker is presented
-quarantines bank b two cycles after the presentation.
+An uncorrectable list codeword of bank b that the index walker is presented in
+a slot that holds a crossing quarantines bank b two cycles after the
+presentation.
 
 In the first cycle in which the scrubber sees bank b quarantined, it notes the
 write pointer w. Admission places no record in a quarantined bank, so every
@@ -745,6 +763,9 @@ The sums of a pass are used only when all of these hold:
 A slot with uncorrectable column counts is left out of the sums. Its release
 returns nothing to the usage counters, so once it is released after the walker
 read it the slot adds nothing to either side, and the pass is still trusted.
+A slot that holds no crossing when the walker reads it comes to the audit as
+zeros without an uncorrectable codeword, so an upset in it neither makes the
+pass untrusted nor keeps a bank from the free-count check.
 
 Usage reload
 ^^^^^^^^^^^^
@@ -806,6 +827,20 @@ with the pass times in cycles. The formula takes only the walkers as rewriting
 a word. Appends, splices, release clears and index read-modify-writes rewrite
 words as well, so a run sees fewer such words on average.
 
+========================= ============ ================
+walker                    words        mean pass time
+========================= ============ ================
+data, each bank           1,024        2,490 cycles
+link, each bank           1,024        3,478 cycles
+index                     512 slots    1,404 cycles
+========================= ============ ================
+
+The pass times above were measured under the loss traffic at SCRUB_INTERVAL 0
+(``make test``, case ``upset_target``). They give E = 0.45 per 20,000-crossing
+run. The data and link walkers of a bank share one scrub request, which is why
+their passes take about twice the 1,024 steps divided by the free fraction of
+their port.
+
 Lite build
 ~~~~~~~~~~
 
@@ -813,7 +848,9 @@ With SCRUBBER set to 0 no walker, audit or rebuild is placed. The scrub ports
 of the banks and the index are idle, and SCRUB_INTERVAL is stored and read back
 but has no effect. Single errors are corrected only on the way out and in
 read-modify-writes. A quarantined bank stays out of service until the next
-reset, and the pool capacity stays 1,024 lower for it. With TRIPLICATE set to 0
+reset, and the pool capacity stays 1,024 lower for it. Usage that a release
+could not return because of an uncorrectable column-count codeword is not
+restored before reset either. With TRIPLICATE set to 0
 every triplicated register is a single copy and POINTER_DISAGREEMENTS stays
 zero.
 

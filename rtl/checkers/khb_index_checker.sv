@@ -8,6 +8,8 @@ module khb_index_checker
     input logic clk,
     input logic rst_n,
     input logic clearing,
+    input logic [CROSSING_W-1:0] write_ptr,
+    input logic [CROSSING_W-1:0] expiry_ptr,
     input logic [PHASE_W-1:0] frame_phase,
     input logic [NUM_CLIENTS-1:0] read_request,
     input logic [NUM_CLIENTS-1:0][CROSSING_W-1:0] read_slot,
@@ -35,6 +37,24 @@ module khb_index_checker
   localparam int HISTORY_DEPTH = 3;
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
+
+  // zero write-back of a slot that held no crossing when the scrubber was presented it
+  logic scrub_presented_unused;
+  logic scrub_zero_request;
+  logic scrub_zero_store;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_presented_unused <= 1'b0;
+    end else begin
+      scrub_presented_unused <= read_valid[CLIENT_SCRUB] &&
+          crossing_offset(stage2_slot, expiry_ptr) > crossing_offset(write_ptr, expiry_ptr);
+    end
+  end
+
+  assign scrub_zero_request = scrub_presented_unused && write_select[CLIENT_SCRUB] == '1;
+  assign scrub_zero_store = write_valid && stage3_client == CLIENT_W'(CLIENT_SCRUB) &&
+      scrub_zero_request && store_data == '0;
 
   logic admission_frame;
 
@@ -95,7 +115,7 @@ module khb_index_checker
     if (client != CLIENT_RELEASE) begin : g_modify
       uncorrectable_never_rewritten :
       assert property (@(posedge clk) disable iff (!rst_n)
-          write_request[client] |->
+          write_request[client] && !(client == CLIENT_SCRUB && scrub_zero_request) |->
           (write_select[client] & $past(
           presented_uncorrectable
       )) == '0);
@@ -225,12 +245,17 @@ module khb_index_checker
   // scrub write-back
   scrub_keeps_newer_writes :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      scrub_store |-> (write_select_now & newer_select) == '0);
+      scrub_store && !scrub_zero_store |-> (write_select_now & newer_select) == '0);
 
   scrub_skips_uncorrectable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      scrub_store |-> scrub_presented && (write_select_now & scrub_presented_uncorrectable) == '0);
+      scrub_store |-> scrub_presented &&
+      (scrub_zero_store || (write_select_now & scrub_presented_uncorrectable) == '0));
 
 endmodule
 
-bind khb_crossing_index khb_index_checker u_checker (.*);
+bind khb_crossing_index khb_index_checker u_checker (
+    .*,
+    .write_ptr (time_bus.write_ptr),
+    .expiry_ptr(time_bus.expiry_ptr)
+);

@@ -26,6 +26,9 @@ module khb_scrubber_checker
     input logic slot_valid,
     input logic [CROSSING_W-1:0] slot_index,
     input slot_t slot_data,
+    input slot_select_t slot_uncorrectable,
+    input logic [NUM_BANKS-1:0] slot_quarantine,
+    input slot_t read_data,
     input slot_select_t read_corrected,
     input slot_select_t read_uncorrectable,
     input logic write_request,
@@ -175,28 +178,44 @@ module khb_scrubber_checker
   endfunction
 
   logic [2:0] granted_history;
+  logic [CROSSING_W-1:0] slot_offset;
+  logic [CROSSING_W-1:0] write_offset;
+  logic slot_unused;
   logic presented;
+  logic presented_unused;
   logic [CROSSING_W-1:0] presented_slot;
   slot_t presented_data;
   slot_select_t presented_corrected;
   slot_select_t presented_uncorrectable;
+  slot_select_t presented_repairable;
+  logic zero_write;
+
+  // slot past the write pointer at its presentation
+  assign slot_offset  = crossing_offset(slot_index, expiry_ptr);
+  assign write_offset = crossing_offset(write_ptr, expiry_ptr);
+  assign slot_unused  = slot_offset > write_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       granted_history <= '0;
       presented <= 1'b0;
+      presented_unused <= 1'b0;
     end else begin
       granted_history <= {granted_history[1:0], index_grant};
       presented <= slot_valid;
+      presented_unused <= slot_valid && slot_unused;
     end
   end
 
   always_ff @(posedge clk) begin
     presented_slot <= slot_index;
-    presented_data <= slot_data;
+    presented_data <= read_data;
     presented_corrected <= read_corrected;
     presented_uncorrectable <= read_uncorrectable;
   end
+
+  assign presented_repairable = presented_corrected & ~presented_uncorrectable;
+  assign zero_write = write_select == '1 && write_data == '0;
 
   write_back_three_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -206,24 +225,49 @@ module khb_scrubber_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       write_request |-> write_select != '0);
 
+  write_back_to_presented_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      write_request |-> write_slot == presented_slot);
+
   write_back_only_corrected :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      write_request |-> (write_select & ~presented_corrected) == '0);
+      write_request && !zero_write |-> (write_select & ~presented_corrected) == '0);
 
   no_write_back_uncorrectable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      write_request |-> (write_select & presented_uncorrectable) == '0);
+      write_request && !zero_write |-> (write_select & presented_uncorrectable) == '0);
 
   write_back_as_presented :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      write_request |-> write_slot == presented_slot &&
-      selected_equal(
+      write_request && !zero_write |-> selected_equal(
       write_data, presented_data, write_select
   ));
 
   every_correction_written_back :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       slot_valid && (read_corrected & ~read_uncorrectable) != '0 |=> write_request);
+
+  // A live slot whose six codewords were all corrected back to zero gets the same write as an
+  // unused one, so only a write beyond the corrections is tied to an unused slot.
+  zero_write_only_unused :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      write_request && (write_select & ~presented_repairable) != '0 |-> presented_unused);
+
+  unused_slot_zeroed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_valid && slot_unused |=> write_request && zero_write);
+
+  unused_slot_no_quarantine :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_valid && slot_unused |=> slot_quarantine == '0);
+
+  unused_slot_audited_as_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_valid && slot_unused |-> slot_data == '0 && slot_uncorrectable == '0);
+
+  unused_slot_repaired :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      slot_valid && slot_unused && read_uncorrectable != '0);
 
   // Rebuild. Each quarantine counts the crossings from the expiry pointer up to the write
   // pointer, and every move of the expiry pointer takes one off. The rebuild must come once
@@ -299,6 +343,7 @@ bind khb_scrubber khb_scrubber_checker #(
     .expiry_ptr(time_bus.expiry_ptr),
     .index_request(index_bus.read_request),
     .index_grant(index_bus.read_grant),
+    .read_data(index_bus.read_data),
     .read_corrected(index_bus.read_corrected),
     .read_uncorrectable(index_bus.read_uncorrectable),
     .write_request(index_bus.write_request),

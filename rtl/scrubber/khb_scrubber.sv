@@ -133,6 +133,8 @@ module khb_scrubber
       .enable(ready),
       .interval(scrub_interval),
       .pass_hold(pass_hold),
+      .write_ptr(time_bus.write_ptr),
+      .expiry_ptr(time_bus.expiry_ptr),
       .index_bus(index_bus),
       .quarantine(slot_quarantine),
       .slot_valid(slot_valid),
