@@ -464,7 +464,8 @@ async def quiet_crossing(env, banks, least):
 async def deposit_double(env, upsets, kind, bank):
     bench = env.bench
     if kind == "list":
-        crossing = env.crossings_since_reset(bench.cycle) + 2
+        # the open crossing, because the walker clears a slot that holds no crossing
+        crossing = env.crossings_since_reset(bench.cycle)
         target = DoubleTarget(kind, f"list{bank}", crossing % NUM_SLOTS, crossing)
         target.bank = bank
         upsets.double_in_data(target.memory, target.index, low=LIST_HEAD_LOW)

@@ -1,7 +1,11 @@
+import math
+
 import cocotb
 
+from model import Decision
 from scenario import (
     ADDRESS_CORRECTED,
+    ADDRESS_SCRUB_INTERVAL,
     ADDRESS_STATUS,
     ADDRESS_UNCORRECTABLE,
     UPSET_EVENT_BUFFER,
@@ -12,8 +16,8 @@ from scenario import (
     trigger_crossing,
 )
 from traffic import Traffic, random_payload
-from upsets import Upsets
-from words import CHANNEL_EVENT, NUM_COLUMNS, NUM_SLOTS, PHASES
+from upsets import Upsets, flip, memory_handle, memory_names
+from words import CHANNEL_EVENT, NUM_COLUMNS, NUM_SLOTS, PHASES, record_stamp
 
 LIST_HEAD_LOW = 20
 EVENT_BUFFER_DEPTH = 256
@@ -30,8 +34,10 @@ async def slot_double_error(dut):
     traffic.start()
     await bench.wait_crossings(6)
 
-    # double errors in the list codeword of bank 1 and in the column counts of a future crossing
-    target = env.crossings_since_reset(bench.cycle) + 4
+    # double errors in the list codeword of bank 1 and in the column counts of a crossing as it opens, because
+    # the walker clears a slot ahead of the write pointer
+    await bench.wait_phase(0)
+    target = env.crossings_since_reset(bench.cycle)
     slot = target % NUM_SLOTS
     upsets.double_in_data("list1", slot, low=LIST_HEAD_LOW)
     upsets.double_in_data("count", slot, low=0)
@@ -111,4 +117,209 @@ async def event_buffer_double_error(dut):
     bench.check(not event.summary.uncorrectable, "summary flagged although it left before the deposit")
     found = (await env.read(ADDRESS_UNCORRECTABLE + 4 * UPSET_EVENT_BUFFER)).read_data
     bench.check(found >= sum(flags), f"UNCORRECTABLE[9] = {found} for {sum(flags)} flagged record words")
+    await env.finish()
+
+
+IDLE_LATENCY = 100
+IDLE_RATE = 0.1
+# crossings ahead of the write pointer, inside the 410 slots that hold no crossing at latency 100
+IDLE_AHEAD = (360, 370, 380)
+AUDIT_AHEAD = 380
+IDLE_LIST_BANK = 2
+AUDIT_COLUMN = 3
+AUDIT_QUOTA = 8
+AUDIT_LOST = 4
+USER_COLUMNS = (5, 9, 12)
+USER_RECORDS = 2
+COUNT_W = 6
+SLOT_MEMORIES = memory_names("list") + memory_names("count") + memory_names("drop")
+PASS_COUNTER_W = 16
+# the walker writes a slot back three cycles after its grant
+WRITE_BACK_CYCLES = 4
+COUNTER_MAX = 0xFFFF
+# the audit compares the usage sums within about 21 cycles of the last slot
+AUDIT_TAIL_CYCLES = 64
+
+
+def index_passes(dut):
+    return int(dut.g_scrubber.u_scrubber.u_index_walker.u_walker.passes.value)
+
+
+async def passes_since(env, start, count, what):
+    dut = env.dut
+    await env.bench.wait_until(lambda: (index_passes(dut) - start) % (1 << PASS_COUNTER_W) >= count,
+                               count * 2 * NUM_SLOTS * PHASES, what)
+
+
+def slot_words(env, slot):
+    return {memory: int(memory_handle(env.dut, memory, slot).value) for memory in SLOT_MEMORIES}
+
+
+def note_unused_slot_upset(env):
+    # the model places a slot upset in the next crossing that uses the slot, which the walker has cleared by
+    # then, so only the range of the index counter is opened
+    def tell(time):
+        env.model.counters[ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX].add(time, math.inf, 0, COUNTER_MAX)
+
+    env.post(env.bench.cycle, tell)
+
+
+async def deposit_unused(env, slot, memory, low):
+    """Puts a double error into one codeword of a slot that holds no crossing, returns the deposits lost to a race.
+
+    A deposit that lands between the walker's read of the slot and its zero write is wiped without being counted,
+    so it is made again.
+    """
+    bench = env.bench
+    handle = memory_handle(env.dut, memory, slot)
+    bench.check(int(handle.value) == 0, f"{memory}[{slot}] = {int(handle.value):#x} in a slot that holds no crossing")
+    note_unused_slot_upset(env)
+    raced = 0
+    while True:
+        deposited = []
+        bench.actions.append(lambda: deposited.append(flip(handle, (low, low + 1))))
+        await bench.cycles(WRITE_BACK_CYCLES)
+        if int(handle.value) == deposited[0]:
+            return raced
+        raced += 1
+
+
+async def use_slots(env, crossings, tags):
+    """Records of the user columns for every crossing as it opens, then one trigger on each."""
+    bench = env.bench
+    for crossing in crossings:
+        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= crossing,
+                               (crossing - env.crossings_since_reset(bench.cycle) + 1) * PHASES,
+                               f"crossing {crossing % NUM_SLOTS} open")
+        for column in USER_COLUMNS:
+            for _ in range(USER_RECORDS):
+                env.columns.send(column, random_payload(env.random))
+    for crossing in crossings:
+        tags[crossing] = await trigger_crossing(env, crossing, phase=2)
+
+
+def unused_slot_problems(env, crossing, tag):
+    slot = crossing % NUM_SLOTS
+    events = [event for event in env.events.events if event.tag == tag and event.header.crossing == slot]
+    if len(events) != 1:
+        return [f"{len(events)} events for the trigger on crossing {slot}"]
+    event = events[0]
+    takes = [take for take in env.takes if take.crossing == crossing]
+    admitted = sorted((take.column, take.record) for take in takes if take.decision is Decision.ADMIT)
+    delivered = sorted((word.column, word.record) for word, _ in event.records if record_stamp(word.record) == slot)
+    problems = []
+    if event.summary.uncorrectable or any(word.uncorrectable for word, _ in event.records):
+        problems.append(f"crossing {slot}: event flagged uncorrectable")
+    if event.summary.truncated:
+        problems.append(f"crossing {slot}: truncation bits {event.summary.truncated:#06x}")
+    refused = [take for take in takes if take.decision is not Decision.ADMIT]
+    if refused:
+        problems.append(f"crossing {slot}: {len(refused)} records not admitted by the model, first {refused[0]}")
+    users = sum(1 for take in takes if take.column in USER_COLUMNS)
+    if users < len(USER_COLUMNS) * USER_RECORDS:
+        problems.append(f"crossing {slot}: {users} user records taken")
+    if delivered != admitted:
+        problems.append(f"crossing {slot}: {len(delivered)} records delivered, {len(admitted)} admitted")
+    return problems
+
+
+@cocotb.test()
+async def idle_slot_double_error(dut):
+    env = await started(dut, "idle_slot_double_error", 40000, latency=IDLE_LATENCY, window=1,
+                        quotas={AUDIT_COLUMN: AUDIT_QUOTA})
+    bench = env.bench
+    upsets = Upsets(env)
+    await env.write(ADDRESS_SCRUB_INTERVAL, 0)
+    cocotb.start_soon(env.poll_status(1))
+    env.expect_unpredictable([ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX],
+                             "the walker, the reader and the release read the live slot with bad column counts")
+    rates = [IDLE_RATE] * NUM_COLUMNS
+    rates[AUDIT_COLUMN] = 0.0
+    traffic = Traffic(env, rates)
+    traffic.start()
+    await bench.wait_crossings(4)
+    tags = {}
+
+    # bad list and column-count codewords in three slots well ahead of the write pointer
+    now = env.crossings_since_reset(bench.cycle)
+    targets = [now + ahead for ahead in IDLE_AHEAD]
+    deposits = [(targets[0], f"list{IDLE_LIST_BANK}"), (targets[1], "count"), (targets[2], f"list{IDLE_LIST_BANK}"),
+                (targets[2], "count")]
+    counted_before = (await env.read(ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX)).read_data
+    first_passes = index_passes(dut)
+    raced = 0
+    for crossing, memory in deposits:
+        low = LIST_HEAD_LOW if memory.startswith("list") else 0
+        raced += await deposit_unused(env, crossing % NUM_SLOTS, memory, low)
+    cocotb.start_soon(use_slots(env, targets, tags))
+
+    # two walker passes later the slots hold zeros, before the write pointer gets there
+    await passes_since(env, first_passes, 2, "two index walker passes after the deposits")
+    for crossing in targets:
+        words = slot_words(env, crossing % NUM_SLOTS)
+        bench.check(all(value == 0 for value in words.values()), f"slot {crossing % NUM_SLOTS} after the walker: "
+                    + ", ".join(f"{memory} {value:#x}" for memory, value in words.items() if value))
+    bench.check(env.crossings_since_reset(bench.cycle) < targets[0], "the write pointer reached the slots first")
+    counted = (await env.read(ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX)).read_data - counted_before
+    report(env, f"{len(deposits)} codewords with double errors in slots "
+                f"{sorted({crossing % NUM_SLOTS for crossing, _ in deposits})}, UNCORRECTABLE[8] counted {counted}, "
+                f"{raced} deposits repeated after a race with the walker")
+    bench.check(len(deposits) <= counted <= len(deposits) + raced,
+                f"UNCORRECTABLE[8] counted {counted} for {len(deposits)} deposits read once each")
+
+    # usage of the audit column lost with the bad column counts of a live slot
+    live = env.crossings_since_reset(bench.cycle) + 2
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= live, 4 * PHASES, "live crossing")
+    for _ in range(AUDIT_LOST):
+        env.columns.send(AUDIT_COLUMN, random_payload(env.random))
+    await bench.wait_until(lambda: not env.columns.backlog(AUDIT_COLUMN) and not env.columns.in_flight[AUDIT_COLUMN],
+                           4 * PHASES, "audit column taken")
+    await bench.cycles(PHASES)
+    upsets.double_in_data("count", live % NUM_SLOTS, low=AUDIT_COLUMN * COUNT_W)
+    tags[live] = await trigger_crossing(env, live, phase=3)
+    await bench.wait_until(lambda: env.model.audit_deadline() is not None, 8 * PHASES, "release of the live slot")
+    released_passes = index_passes(dut)
+
+    # a bad column-count codeword in a slot that holds no crossing must not hold off the reload
+    later = env.crossings_since_reset(bench.cycle) + AUDIT_AHEAD
+    await deposit_unused(env, later % NUM_SLOTS, "count", 0)
+    deposit_passes = index_passes(dut)
+    cocotb.start_soon(use_slots(env, [later], tags))
+    await passes_since(env, released_passes, 2, "end of the first pass after the release")
+    await bench.cycles(AUDIT_TAIL_CYCLES)
+    before = (await env.read(refused_address(AUDIT_COLUMN))).read_data
+    first_take = len(env.takes)
+    for _ in range(AUDIT_QUOTA + 1):
+        env.columns.send(AUDIT_COLUMN, random_payload(env.random))
+    await bench.wait_until(lambda: not env.columns.backlog(AUDIT_COLUMN) and not env.columns.in_flight[AUDIT_COLUMN],
+                           8 * PHASES, "audit column taken")
+    await bench.cycles(2 * PHASES)
+    refused = (await env.read(refused_address(AUDIT_COLUMN))).read_data - before
+    report(env, f"{AUDIT_QUOTA + 1} records of column {AUDIT_COLUMN} after the reload, {refused} refused")
+    bench.check(refused == 1, f"{refused} of {AUDIT_QUOTA + 1} records of column {AUDIT_COLUMN} refused, the usage "
+                              f"lost in slot {live % NUM_SLOTS} was not reloaded by the first pass after its release")
+
+    # the model allows the reload up to two of its slowest passes later, so its open decisions are settled here
+    flood = [take for take in env.takes[first_take:] if take.column == AUDIT_COLUMN]
+    bench.check(len(flood) == AUDIT_QUOTA + 1, f"{len(flood)} takes of column {AUDIT_COLUMN} seen by the model")
+    for position, take in enumerate(flood):
+        env.model.resolve(take, position < AUDIT_QUOTA)
+    await passes_since(env, deposit_passes, 2, "two index walker passes after the last deposit")
+    words = slot_words(env, later % NUM_SLOTS)
+    bench.check(all(value == 0 for value in words.values()), f"slot {later % NUM_SLOTS} not cleared by the walker")
+    bench.check(env.crossings_since_reset(bench.cycle) < later, "the write pointer reached the last slot first")
+
+    # records and triggers use every slot
+    await bench.wait_until(lambda: all(crossing in tags for crossing in targets + [later]),
+                           (AUDIT_AHEAD + IDLE_LATENCY + 8) * PHASES, "triggers on the cleared slots")
+    await bench.wait_crossings(4)
+    traffic.stop()
+    await env.drain(8000)
+    problems = []
+    for crossing in targets + [later]:
+        problems += unused_slot_problems(env, crossing, tags[crossing])
+    status = (await env.read(ADDRESS_STATUS)).read_data
+    report(env, f"{len(env.events.events)} events, STATUS {status:#x}, banks ever quarantined {env.ever_quarantined:#x}")
+    bench.check(not problems, f"{len(problems)} problems, first {problems[:4]}")
+    bench.check(env.ever_quarantined == 0, f"banks {env.ever_quarantined:#x} quarantined")
     await env.finish()

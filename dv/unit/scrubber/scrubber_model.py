@@ -18,6 +18,9 @@ def list_select(bank):
     return 1 << (2 + bank)
 
 
+EVERY_CODEWORD = (1 << (2 + BANKS)) - 1
+
+
 def random_slot(rng):
     # lists with zero counts and empty column counts keep the accounting audit quiet
     lists = 0
@@ -32,13 +35,20 @@ def offset(crossing, expiry):
 
 
 class Timebase:
-    def __init__(self, latency):
+    def __init__(self, latency, steady=False):
         self.latency = latency
+        self.steady = steady
         self.phase = 0
         self.write = 0
         self.trigger = SLOTS - 1
         self.expiry = SLOTS - 1
         self.hold_expiry = False
+
+        # steady starts as if the block had run for a while, so that latency + 1 slots hold a crossing
+        if steady:
+            self.write = latency
+            self.trigger = 0
+            self.expiry = 0
 
     def advance(self):
         self.phase = (self.phase + 1) % PHASES
@@ -50,6 +60,10 @@ class Timebase:
         # release catches up at two crossings per crossing after a hold
         if self.phase in (1, SETTLE_PHASE) and not self.hold_expiry and self.expiry != self.trigger:
             self.expiry = (self.expiry + 1) % SLOTS
+
+    def holds(self, slot):
+        # a slot holds a crossing from its opening until its release
+        return offset(slot, self.expiry) <= offset(self.write, self.expiry)
 
     def passed(self, noted, expiry_then):
         # the noted crossing is released once the expiry pointer has moved beyond it

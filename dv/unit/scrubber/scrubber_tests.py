@@ -7,6 +7,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from scrubber_model import (
     BANKS,
     DEPTH,
+    EVERY_CODEWORD,
+    PHASES,
     SLOTS,
     ScrubError,
     Timebase,
@@ -23,6 +25,9 @@ INDEX_WRITE = 3
 SWEEP_CYCLES = 40
 REBUILD_LIMIT = 200
 QUARANTINE_LIMIT = 8
+WIDE_LATENCY = 400
+COUNTS_SELECT = 1 << 1
+DROP_SELECT = 1
 NEUTRAL_FREE = DEPTH - 2
 AUDIT_INPUTS = (
     "usage",
@@ -83,13 +88,14 @@ class IndexPort:
         self.presents = deque()
         self.writes = deque()
         self.written = []
+        self.zeroed = []
 
 
 class ScrubberBench:
-    def __init__(self, dut, seed, latency=6, interval=0):
+    def __init__(self, dut, seed, latency=6, interval=0, steady=False):
         self.dut = dut
         self.rng = seeded(seed)
-        self.timebase = Timebase(latency)
+        self.timebase = Timebase(latency, steady)
         self.interval = interval
         self.cycle = 0
         self.banks = [BankPort(bank, self.rng) for bank in range(BANKS)]
@@ -118,7 +124,7 @@ class ScrubberBench:
                      "scrub_uncorrectable", "scrub_written", "quarantined", "sweeping"):
             getattr(dut, name).value = 0
         dut.free_count.value = sum(NEUTRAL_FREE << (11 * bank) for bank in range(BANKS))
-        self.timebase = Timebase(self.timebase.latency)
+        self.timebase = Timebase(self.timebase.latency, self.timebase.steady)
         self.drive_timebase()
         for _ in range(cycles):
             await FallingEdge(dut.clk)
@@ -192,6 +198,7 @@ class ScrubberBench:
             dut.index_read_data.value = data
             dut.index_read_corrected.value = corrected_mask
             dut.index_read_uncorrectable.value = uncorrectable_mask
+            self.expect_index_result(slot, data, corrected_mask, uncorrectable_mask)
 
         # grants follow the requests of this cycle
         await Timer(1, unit="ns")
@@ -242,12 +249,6 @@ class ScrubberBench:
             corrected_mask = index.corrected.pop(slot, 0)
             uncorrectable_mask = index.uncorrectable.pop(slot, 0)
             index.presents.append((self.cycle + INDEX_PRESENT, slot, data, corrected_mask, uncorrectable_mask))
-            select = corrected_mask & ~uncorrectable_mask
-            if select:
-                index.writes.append((self.cycle + INDEX_WRITE, slot, select, data))
-            for bank in range(BANKS):
-                if uncorrectable_mask & list_select(bank):
-                    self.banks[bank].expected_quarantine = self.cycle + INDEX_PRESENT
 
         write_request = self.signal("index_write_request")
         due = index.writes[0] if index.writes and index.writes[0][0] == self.cycle else None
@@ -263,6 +264,21 @@ class ScrubberBench:
             if seen != due[1:]:
                 raise ScrubError(f"cycle {self.cycle}: index write {seen[:2]}, expected {due[1:3]}, data equal {seen[2] == due[3]}")
             index.written.append(due[1])
+
+    def expect_index_result(self, slot, data, corrected_mask, uncorrectable_mask):
+        # called in the presentation cycle, whose pointers decide whether the slot holds a crossing
+        index = self.index
+        write_cycle = self.cycle + INDEX_WRITE - INDEX_PRESENT
+        if not self.timebase.holds(slot):
+            index.writes.append((write_cycle, slot, EVERY_CODEWORD, 0))
+            index.zeroed.append(slot)
+            return
+        select = corrected_mask & ~uncorrectable_mask
+        if select:
+            index.writes.append((write_cycle, slot, select, data))
+        for bank in range(BANKS):
+            if uncorrectable_mask & list_select(bank):
+                self.banks[bank].expected_quarantine = self.cycle
 
     def check_rate(self, walker, cycle):
         if walker.steps and cycle - walker.steps[-1] < self.interval:
@@ -374,10 +390,11 @@ async def interval_spacing(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def index_write_back(dut):
-    bench = ScrubberBench(dut, 34)
+    # most slots hold a crossing, and the rest are written back as zeros
+    bench = ScrubberBench(dut, 34, latency=WIDE_LATENCY, steady=True)
     await bench.start()
     rng = bench.rng
-    expected = set()
+    corrected_slots = set()
     for slot in range(SLOTS):
         corrected = rng.getrandbits(6) if rng.random() < 0.5 else 0
         # uncorrectable only in the counts and drop mask, so no bank is quarantined
@@ -385,12 +402,26 @@ async def index_write_back(dut):
         bench.index.corrected[slot] = corrected
         bench.index.uncorrectable[slot] = uncorrectable
         if corrected & ~uncorrectable:
-            expected.add(slot)
+            corrected_slots.add(slot)
     await bench.run_until(lambda: bench.index.walker.passes >= 1, 4 * SLOTS, "one index pass")
     await bench.run(8)
+    zeroed = set(bench.index.zeroed)
+    expected = corrected_slots | zeroed
     if set(bench.index.written) != expected:
         raise ScrubError(f"index write-backs of slots {sorted(set(bench.index.written) ^ expected)} wrong")
+    live_written = len(corrected_slots - zeroed)
+    if not zeroed or live_written < SLOTS // 4:
+        raise ScrubError(f"{len(zeroed)} unused slots and {live_written} corrected slots with a crossing walked")
     check_no_quarantine(bench)
+
+
+async def slot_holding_crossing(bench, ahead):
+    """Waits until the slot ``ahead`` steps past the index walker holds a crossing, with the expiry pointer held."""
+    bench.timebase.hold_expiry = True
+    index = bench.index
+    await bench.run_until(lambda: bench.timebase.holds((index.walker.next + ahead) % SLOTS), 4 * SLOTS,
+                          f"a slot {ahead} steps ahead of the index walker that holds a crossing")
+    return (index.walker.next + ahead) % SLOTS
 
 
 async def quarantine_by_index(bench, bank, slot):
@@ -423,8 +454,8 @@ async def list_error_quarantines_and_rebuilds(dut):
     bench = ScrubberBench(dut, 35)
     await bench.start()
     await bench.run(200)
-    bench.timebase.hold_expiry = True
-    await quarantine_by_index(bench, 2, (bench.index.walker.next + 20) % SLOTS)
+    slot = await slot_holding_crossing(bench, 20)
+    await quarantine_by_index(bench, 2, slot)
     await bench.run(4)
     others = [port.bank for port in bench.banks if port.quarantine_requests and port.bank != 2]
     if others or not bench.banks[2].quarantined:
@@ -489,7 +520,7 @@ async def second_fault_while_waiting(dut):
     noted = port.noted
 
     # an uncorrectable list word of the waiting bank changes nothing, whether it is requested again or not
-    slot = (bench.index.walker.next + 5) % SLOTS
+    slot = await slot_holding_crossing(bench, 5)
     bench.index.uncorrectable[slot] = list_select(1)
     await bench.run_until(lambda: slot not in bench.index.uncorrectable, 4 * SLOTS, f"index walk over slot {slot}")
     await bench.run(QUARANTINE_LIMIT)
@@ -524,3 +555,74 @@ async def reset_during_wait(dut):
     port.raise_quarantine = True
     await bench.step()
     await wait_rebuild(bench, port, 300)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def unused_slot_zeroed(dut):
+    bench = ScrubberBench(dut, 40)
+    await bench.start()
+    await bench.run(200)
+
+    # a bad list codeword of bank 1 and bad column counts in a slot well ahead of the write pointer
+    index = bench.index
+    index.zeroed.clear()
+    index.written.clear()
+    slot = (index.walker.next + 20) % SLOTS
+    if bench.timebase.holds(slot):
+        raise ScrubError(f"slot {slot} holds a crossing")
+    index.uncorrectable[slot] = list_select(1) | COUNTS_SELECT
+    index.corrected[slot] = DROP_SELECT
+    await bench.run_until(lambda: slot in index.written, 4 * SLOTS, f"write-back of slot {slot}")
+    if slot not in index.zeroed:
+        raise ScrubError(f"slot {slot} held a crossing when it was presented")
+    await bench.run(QUARANTINE_LIMIT + 4)
+    check_no_quarantine(bench)
+
+
+async def grant_in_phase(bench, slot, phase):
+    """Grants the index walker ``slot`` in ``phase`` of the crossing before the write pointer reaches the slot."""
+    index = bench.index
+    timebase = bench.timebase
+    await bench.run_until(lambda: index.walker.next == slot, 4 * SLOTS, f"index walker at slot {slot}")
+    index.idle = 0.0
+
+    # the grant is drawn after the timebase steps, so stop one phase early
+    await bench.run_until(lambda: timebase.write == (slot - 1) % SLOTS and timebase.phase == (phase - 1) % PHASES,
+                          (SLOTS + 1) * PHASES, f"phase {phase} before crossing {slot}")
+    index.idle = 1.0
+    await bench.step()
+    if not index.walker.steps or index.walker.steps[-1] != bench.cycle or index.walker.next != (slot + 1) % SLOTS:
+        raise ScrubError(f"slot {slot} not granted in phase {phase}")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def unused_slot_at_boundary(dut):
+    bench = ScrubberBench(dut, 41)
+    await bench.start()
+    await bench.run(200)
+    index = bench.index
+    index.zeroed.clear()
+    index.written.clear()
+
+    # presented in phase 7 the slot is still ahead of the write pointer, presented in phase 0 it is the write pointer
+    early = (bench.timebase.write + 80) % SLOTS
+    late = (early + 40) % SLOTS
+    index.uncorrectable[early] = list_select(1)
+    index.uncorrectable[late] = list_select(3)
+    await grant_in_phase(bench, early, PHASES - 3)
+    await grant_in_phase(bench, late, PHASES - 2)
+    index.idle = 1.0
+    await bench.run(QUARANTINE_LIMIT + 4)
+
+    if early not in index.zeroed or early not in index.written:
+        raise ScrubError(f"slot {early}, presented ahead of the write pointer, was not written back as zeros")
+    if late in index.zeroed or late in index.written:
+        raise ScrubError(f"slot {late}, presented as the write pointer, was written back")
+    if bench.banks[1].quarantine_requests:
+        raise ScrubError(f"bank 1 quarantined for slot {early} in cycles {bench.banks[1].quarantine_requests}")
+    port = bench.banks[3]
+    if not port.quarantine_requests:
+        raise ScrubError(f"bank 3 not quarantined for slot {late}")
+    delay = port.quarantine_requests[0] - port.expected_quarantine
+    if not 0 <= delay <= QUARANTINE_LIMIT:
+        raise ScrubError(f"scrub_quarantine of bank 3 {delay} cycles after slot {late} was presented")

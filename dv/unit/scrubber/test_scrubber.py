@@ -14,6 +14,8 @@ TESTS = [
     "rebuild_two_banks",
     "second_fault_while_waiting",
     "reset_during_wait",
+    "unused_slot_zeroed",
+    "unused_slot_at_boundary",
 ]
 
 
