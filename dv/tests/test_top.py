@@ -1,4 +1,5 @@
 import os
+import re
 import sys
 import threading
 import xml.etree.ElementTree as ElementTree
@@ -58,6 +59,7 @@ CASES = [
     # scrubber collisions
     ("top_scrub", "scrub_collisions"),
     # quarantine, rebuild and audit
+    ("top_upsets", "idle_slot_double_error"),
     ("top_quarantine", "quarantine_rebuild"),
     ("top_quarantine", "two_banks_quarantined"),
     ("top_quarantine", "reset_during_rebuild"),
@@ -75,6 +77,7 @@ ONLY = {
     "reset_during_rebuild": (("default",), "the lite build has no scrubber, so no rebuild runs"),
     "audit_repairs_usage": (("default",), "the lite build has no scrubber, so no audit runs"),
     "quarantine_until_reset": (("lite",), "with the scrubber a quarantined bank is rebuilt"),
+    "idle_slot_double_error": (("default",), "the lite build has no index walker to clear a slot that holds no crossing"),
     "upset_target": (("default",), "the target needs the scrubber and the pointer copies of the default build"),
     "upset_target_lite": (("lite",), "flips accumulate with no scrubber, in memories only"),
     "pointer_copies": (("default",), "the lite build has one copy of each triplicated register, so none is outvoted"),
@@ -162,7 +165,7 @@ class Simulations:
         try:
             runner.test(
                 test_module=module,
-                testcase=testcase,
+                test_filter=rf"\.{re.escape(testcase)}$",
                 hdl_toplevel="khb_top",
                 hdl_toplevel_lang="verilog",
                 build_dir=BUILD / variant,

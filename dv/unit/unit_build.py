@@ -54,7 +54,7 @@ class UnitBuild:
             results = self.runner.test(
                 hdl_toplevel=self.toplevel,
                 test_module=self.test_module,
-                testcase=testcase,
+                test_filter=rf"\.{re.escape(testcase)}$",
                 test_dir=self.build_dir,
                 build_dir=self.build_dir,
                 results_xml=str(self.build_dir / f"{testcase}.xml"),
