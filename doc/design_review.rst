@@ -102,8 +102,12 @@ First review
      - With one walker over every memory, single flips every 200 cycles
        build about two double errors per run.
      - minor
-     - One walker per memory using every idle slot.
-     - Not run. The scrubber is not built yet.
+     - One walker per memory using every idle slot. The specification states
+       the expected number of such words per run, 0.45 with the measured pass
+       times.
+     - ``top_upset_target::upset_target`` at SCRUB_INTERVAL 0 counts the
+       coincidences (none in its run) and reports the pass times and the
+       expected number.
    * - DR-11
      - A release that updates the usage counters in two stages misses an
        admission of the same column between them.
@@ -183,3 +187,80 @@ Second review
        summary word with the count, truncation bits and flags follows when the
        runs are complete.
      - ``top_review::dense_crossing_header``
+
+Review of the scrubber and the audit
+------------------------------------
+
+The scrubber, the accounting audit, the single majority gate per triplicated
+bit and the rule that ``ready`` falls only in reset were reviewed the same way
+once they were specified. The rows with no fix are open and stand in the
+known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - S-1
+     - A double error in an index slot that holds no crossing is kept. The
+       walker quarantines the bank of a list codeword again on every pass,
+       records of that crossing are refused once it opens, and an
+       uncorrectable column-count codeword leaves passes untrusted until the
+       crossing is released a latency later.
+     - serious
+     - The index walker writes a slot that holds no crossing back as zero
+       codewords, quarantines nothing for it and gives the audit zeros.
+     - ``top_upsets::idle_slot_double_error``,
+       ``dv/unit/scrubber::unused_slot_zeroed`` and
+       ``dv/unit/scrubber::unused_slot_at_boundary``
+   * - S-2
+     - A column's usage compare falls between the index clear of a release
+       and the usage return of its group, or between an admission's usage
+       count and its index write, and reloads a wrong value.
+     - serious
+     - No change. The audit changes its sums with each usage return group in
+       the cycle the counters change, and compares a column's sum plus an
+       admission being written in that cycle.
+     - The audit checker's assertion that no reload happens unless column
+       counts were lost, in every top-level case of the default build
+   * - S-3
+     - The free-count check runs while an entry is reserved by admission or
+       popped and not yet in the prefetch, and quarantines a healthy bank.
+     - serious
+     - No change. A pop moves its entry from the free count to the prefetch
+       in one cycle, and an entry reserved by admission stays in the bank's
+       prefetch until its append, which is in the cycle of its index write.
+     - The audit checker's per-bank count of 1,024 entries in every cycle,
+       and no quarantine in ``top_targets::loss`` and
+       ``top_load::all_columns_saturated``
+   * - S-4
+     - A double error in the shared count is never repaired, so decisions above
+       the reserve use a wrong pool count until reset.
+     - serious
+     - None yet. Reloading the shared count at the end of a trusted pass is
+       the intended fix.
+     - Not run
+   * - S-5
+     - A double error in the link word of an entry already in the prefetch
+       quarantines the bank, although the word is never read again.
+     - minor
+     - None yet.
+     - Not run
+   * - S-6
+     - The data and link walkers of a bank share one scrub request, so each
+       pass takes about twice as long as the plan assumed and the expected
+       number of coincidences per run rises from 0.25 to 0.45.
+     - minor
+     - None yet. The upset target is met with the longer passes.
+     - ``top_upset_target::upset_target`` reports the pass times
+   * - S-7
+     - With three banks out of service, six records below the reserve in one
+       crossing can outrun the prefetch of the last bank.
+     - minor
+     - None yet. The specification does not state the outcome.
+     - Not run
+
