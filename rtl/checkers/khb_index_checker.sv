@@ -196,9 +196,11 @@ module khb_index_checker
   // stores by other clients in the last three cycles
   logic scrub_store;
   logic [HISTORY_DEPTH-1:0] history_valid;
+  logic [HISTORY_DEPTH-1:0] history_zero;
   logic [HISTORY_DEPTH-1:0][CROSSING_W-1:0] history_slot;
   slot_select_t [HISTORY_DEPTH-1:0] history_select;
   slot_select_t newer_select;
+  slot_select_t newer_written;
 
   assign scrub_store = write_valid && stage3_client == CLIENT_W'(CLIENT_SCRUB);
 
@@ -212,16 +214,21 @@ module khb_index_checker
 
   always_ff @(posedge clk) begin
     history_slot   <= {history_slot[HISTORY_DEPTH-2:0], store_slot};
+    history_zero   <= {history_zero[HISTORY_DEPTH-2:0], store_data == '0};
     history_select <= {history_select[HISTORY_DEPTH-2:0], store_select};
   end
 
   // A store in the grant cycle counts as newer, because the ram read of that cycle returns the
   // old word.
   always_comb begin
-    newer_select = '0;
+    newer_select  = '0;
+    newer_written = '0;
     for (int age = 0; age < HISTORY_DEPTH; age++) begin
       if (history_valid[age] && history_slot[age] == write_slot_now) begin
         newer_select = newer_select | history_select[age];
+        if (!history_zero[age]) begin
+          newer_written = newer_written | history_select[age];
+        end
       end
     end
   end
@@ -246,6 +253,11 @@ module khb_index_checker
   scrub_keeps_newer_writes :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       scrub_store && !scrub_zero_store |-> (write_select_now & newer_select) == '0);
+
+  // the zero write of an unused slot may only repeat a newer clear
+  scrub_zero_keeps_newer_writes :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      scrub_zero_store |-> (write_select_now & newer_written) == '0);
 
   scrub_skips_uncorrectable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
