@@ -662,7 +662,7 @@ module khb_bank
   end
 
   assign bank_bus.quarantined = quarantined;
-  assign bank_bus.free_count = free_count;
+  assign bank_bus.free_count  = free_count;
 
   // scrub stage one
   always_ff @(posedge clk) begin

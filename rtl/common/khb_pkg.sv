@@ -84,7 +84,7 @@ package khb_pkg;
 
   // link word of a bank entry
   typedef struct packed {
-    logic [ENTRY_W-1:0] next;
+    logic [ENTRY_W-1:0]  next;
     logic [COLUMN_W-1:0] column;
   } link_t;
 
@@ -128,8 +128,8 @@ package khb_pkg;
   localparam int WORD_TYPE_W = 2;
 
   typedef enum logic [WORD_TYPE_W-1:0] {
-    WORD_RECORD = 2'b00,
-    WORD_HEADER = 2'b01,
+    WORD_RECORD  = 2'b00,
+    WORD_HEADER  = 2'b01,
     WORD_SUMMARY = 2'b10,
     WORD_SERVICE = 2'b11
   } word_type_e;
@@ -170,7 +170,7 @@ package khb_pkg;
 
   typedef enum logic [SERVICE_KIND_W-1:0] {
     SERVICE_READBACK = 2'b01,
-    SERVICE_REPORT = 2'b10
+    SERVICE_REPORT   = 2'b10
   } service_kind_e;
 
   typedef struct packed {
@@ -225,7 +225,7 @@ package khb_pkg;
 
   // crossing arithmetic on offsets from the expiry pointer
   function automatic logic [CROSSING_W-1:0] crossing_offset(input logic [CROSSING_W-1:0] crossing,
-                                                           input logic [CROSSING_W-1:0] expiry);
+                                                            input logic [CROSSING_W-1:0] expiry);
     return crossing - expiry;
   endfunction
 

@@ -2,7 +2,7 @@ module khb_top
   import khb_pkg::*;
 #(
     parameter bit TRIPLICATE = 1'b1,
-    parameter bit SCRUBBER = 1'b1
+    parameter bit SCRUBBER   = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
