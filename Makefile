@@ -93,3 +93,17 @@ formal-elab:
 		-f $(DESIGN_LIST) $(FORMAL_HARNESS); hierarchy -check -top $(FORMAL_TOP); proc; flatten; check -assert" \
 		> /dev/null
 	@echo "formal-elab: $(FORMAL_TOP) builds at the proof size"
+
+# default netlist from X in Icarus with the ASAP7 cell models and the project's macro models
+GATE_NETLIST := $(BUILD_DIR)/synth/default/khb_top.v
+CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_RUN := $(PYTHON) dv/gate/run.py --netlist $(GATE_NETLIST) --cell-models $(CELL_MODEL_DIR) \
+	--build-dir $(BUILD_DIR)/gate
+
+.PHONY: gate gate-sim
+
+gate: synth-default
+	$(GATE_RUN)
+
+gate-sim:
+	$(GATE_RUN)
