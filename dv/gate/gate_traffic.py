@@ -1,5 +1,6 @@
 import cocotb
 
+from gate_reset import CONTROL_OUTPUTS, known
 from scenario import (
     ADDRESS_EVENTS_SENT,
     ADDRESS_ID,
@@ -27,6 +28,15 @@ async def traffic(dut):
     bench = env.bench
     sent = []
     env.columns.send_listeners.append(sent.append)
+
+    # control outputs known in every cycle out of reset, traffic included
+    def check_known():
+        if bench.origin is not None and not bench.in_reset:
+            for name in CONTROL_OUTPUTS:
+                value = getattr(dut, name).value
+                bench.check(known(value), f"{name} is {value}")
+
+    bench.cycle_hooks.append(check_known)
 
     # a few records in three crossings
     await bench.wait_phase(1)

@@ -30,7 +30,7 @@ for path in (GATE, ROOT / "dv" / "tests", ROOT / "dv" / "tb", ROOT / "dv"):
         sys.path.insert(0, str(path))
 
 # an initial block or a declaration with a value would hide the start from X
-INITIAL_VALUE = re.compile(r"^\s*(initial\b|reg\b[^;]*=)", re.MULTILINE)
+INITIAL_VALUE = re.compile(r"^\s*(initial\b|(reg|logic)\b[^;]*=)", re.MULTILINE)
 
 
 def fail(message):
