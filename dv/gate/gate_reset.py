@@ -20,7 +20,7 @@ from words import (
 )
 
 CONTROL_OUTPUTS = ("ready", "column_credit", "out_valid", "out_channel", "pready", "pslverr")
-# the table of outputs in reset leaves out_channel open
+# out_channel is not defined in reset
 RESET_VALUES = {"ready": 0, "column_credit": 0, "out_valid": 0, "pready": 0, "pslverr": 0}
 INPUTS = ("rst_n", "column_valid", "column_record", "trigger_valid", "trigger_tag", "out_credit_event",
           "out_credit_service", "psel", "penable", "pwrite", "paddr", "pwdata")
@@ -120,14 +120,10 @@ class ResetCheck:
         return values
 
     def check_reset(self):
-        dut = self.dut
-        values = {}
         for name, expected in RESET_VALUES.items():
-            value = getattr(dut, name).value
+            value = getattr(self.dut, name).value
             if not known(value) or int(value) != expected:
                 self.fail(f"{name} is {value} in reset, expected {expected}")
-            values[name] = int(value)
-        return values
 
     def check_running(self, values):
         after = self.after
@@ -156,7 +152,8 @@ class ResetCheck:
         if self.ready_rise is not None and after == self.ready_rise + READBACK_DELAY:
             self.submit(True, ADDRESS_READBACK, ADDRESS_ID)
             self.readback_queued = True
-        if after % STATUS_INTERVAL == 0 and (self.ready_rise is None or after < self.ready_rise + CYCLES_AFTER_READY):
+        closing = self.ready_rise is not None and after >= self.ready_rise + CYCLES_AFTER_READY
+        if after % STATUS_INTERVAL == 0 and not closing:
             self.submit(False, ADDRESS_STATUS)
 
         self.sample_apb(values)
