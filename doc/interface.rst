@@ -545,7 +545,7 @@ trigger not ready, queue full or second         TRIGGERS_LOST, trigger_lost flag
 single-bit error in any protected word          corrected in the output, CORRECTED[i] once for every read of the word, scrub reads included. A walker has the word rewritten.
 uncorrectable data word                         record sent with its flag, summary flag, UNCORRECTABLE[b], no quarantine. A scrub read counts it and keeps the stored bits.
 uncorrectable link word (any read or pop)       record not sent, walk of that bank stops, truncation bits for the records not copied, summary flag, bank quarantined, UNCORRECTABLE[4+b]
-uncorrectable link word found by a scrub read   bank quarantined, UNCORRECTABLE[4+b], stored bits kept
+uncorrectable link word found by a scrub read   bank quarantined unless the entry is prefetched, UNCORRECTABLE[4+b], stored bits kept
 scrubbed slot codeword uncorrectable, in use    not rewritten, UNCORRECTABLE[8], bank b quarantined for a list codeword of bank b
 scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as zero, UNCORRECTABLE[8], no quarantine
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
@@ -566,6 +566,20 @@ every read until an append, a splice, the relink sweep or a scrub write-back
 rewrites it. A free-list pop reads the link word of the free entry, so a double
 error in a free entry also quarantines its bank. A quarantine takes effect in
 the cycle after its cause. An append reserved before that is still written.
+
+Each bank pops up to two free entries ahead of its appends. These are its
+prefetched entries, and appends use them in the order they were popped. The
+relink sweep links the entries in address order with entry 0 at the head, so
+after a sweep the prefetch holds entries 0 and 1, and the entries of a bank
+are handed out in address order until its first splice. An entry is
+prefetched from the cycle after its pop is granted until the cycle in which
+its append writes the link word. Nothing reads the link word of a prefetched
+entry, because its next pointer has been taken by the pop and the append
+rewrites the whole word. A link walker read that is granted while the entry
+is prefetched and finds the word uncorrectable is therefore counted in
+UNCORRECTABLE[4+b] and keeps the stored bits, but quarantines no bank. The
+same double error in an entry on the free list or in a list of the index
+quarantines the bank.
 
 A read-modify-write of a protected word never re-encodes a word that decoded
 as uncorrectable. The stored bits are kept and the error action of that word is
@@ -694,7 +708,7 @@ A bank is quarantined by any of these faults:
 ========================================= ==========================================
 fault                                     found by
 ========================================= ==========================================
-uncorrectable link word                   crossing reader, free-list pop or link walker
+uncorrectable link word                   crossing reader, free-list pop, or link walker on an entry that is not prefetched
 uncorrectable list codeword of the bank   admission, release, crossing reader, or index walker in a slot that holds a crossing
 uncorrectable free-list register          the bank itself
 free count that differs from the lists    accounting audit
