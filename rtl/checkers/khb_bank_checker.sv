@@ -275,7 +275,22 @@ bind khb_bank khb_bank_checker #(
 ) u_checker (
     .*,
     .splice_count(splice_list.count),
-    .splice_head (splice_list.head),
-    .splice_tail (splice_list.tail),
-    .append_entry(append_entries[0])
+    .splice_head(splice_list.head),
+    .splice_tail(splice_list.tail),
+    .append_entry(append_entries[0]),
+    .scrub1_valid(u_scrub.scrub1_valid),
+    .scrub1_link(u_scrub.scrub1_link),
+    .scrub1_entry(u_scrub.scrub1_entry),
+    .scrub2_valid(u_scrub.scrub2_valid),
+    .scrub2_link(u_scrub.scrub2_link),
+    .scrub2_entry(u_scrub.scrub2_entry),
+    .scrub2_corrected(u_scrub.scrub2_corrected),
+    .scrub2_uncorrectable(u_scrub.scrub2_uncorrectable),
+    .scrub2_stays(u_scrub.scrub2_stays),
+    .scrub_queued(u_scrub.scrub_queued),
+    .scrub_queue_leave(u_scrub.scrub_queue_leave),
+    .scrub_queue_link(u_scrub.scrub_queue_link),
+    .scrub_queue_entry(u_scrub.scrub_queue_entry),
+    .scrub_queue_corrected(u_scrub.scrub_queue_corrected),
+    .scrub_queue_uncorrectable(u_scrub.scrub_queue_uncorrectable)
 );
