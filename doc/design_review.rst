@@ -248,8 +248,13 @@ known-issues list of the README.
      - A double error in the link word of an entry already in the prefetch
        quarantines the bank, although the word is never read again.
      - minor
-     - None yet.
-     - Not run
+     - A link scrub of an entry that is prefetched or waits for its append
+       is counted and quarantines nothing, because the append rewrites the
+       word. The same error in a free entry or a listed entry still
+       quarantines the bank.
+     - ``dv/unit/bank::prefetched_link_double_error`` (prefetched entry
+       scrubbed before and after its append, listed entry, free entry) and
+       ``top_upsets::prefetched_link_double_error``
    * - S-6
      - The data and link walkers of a bank share one scrub request, so each
        pass takes about twice as long as the plan assumed and the expected

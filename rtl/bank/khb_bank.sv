@@ -147,6 +147,7 @@ module khb_bank
   logic link1_read;
   logic link1_pop;
   logic link1_scrub;
+  logic link1_prefetched;
   logic [ENTRY_W-1:0] link1_entry;
   record_t data_decoded;
   logic data_decode_corrected;
@@ -161,6 +162,7 @@ module khb_bank
   logic data2_corrected;
   logic data2_uncorrectable;
   logic link2_valid;
+  logic link2_prefetched;
   logic link2_pop;
   link_t link2_link;
   logic link2_corrected;
@@ -168,6 +170,7 @@ module khb_bank
   logic [ENTRY_W-1:0] link2_entry;
 
   // quarantine
+  logic scrub_prefetched;
   logic link_error_found;
   logic state_error_found;
   logic quarantine_set;
@@ -315,17 +318,19 @@ module khb_bank
   // stage one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data1_read  <= 1'b0;
+      data1_read <= 1'b0;
       data1_scrub <= 1'b0;
-      link1_read  <= 1'b0;
-      link1_pop   <= 1'b0;
+      link1_read <= 1'b0;
+      link1_pop <= 1'b0;
       link1_scrub <= 1'b0;
+      link1_prefetched <= 1'b0;
     end else begin
-      data1_read  <= read_grant;
+      data1_read <= read_grant;
       data1_scrub <= scrub_data_grant;
-      link1_read  <= read_grant;
-      link1_pop   <= pop_grant;
+      link1_read <= read_grant;
+      link1_pop <= pop_grant;
       link1_scrub <= scrub_link_grant;
+      link1_prefetched <= scrub_link_grant && scrub_prefetched;
     end
   end
 
@@ -366,6 +371,7 @@ module khb_bank
       data2_corrected <= 1'b0;
       data2_uncorrectable <= 1'b0;
       link2_valid <= 1'b0;
+      link2_prefetched <= 1'b0;
       link2_pop <= 1'b0;
       link2_corrected <= 1'b0;
       link2_uncorrectable <= 1'b0;
@@ -374,6 +380,7 @@ module khb_bank
       data2_corrected <= (data1_read || data1_scrub) && data_decode_corrected;
       data2_uncorrectable <= (data1_read || data1_scrub) && data_decode_uncorrectable;
       link2_valid <= link1_read || link1_pop || link1_scrub;
+      link2_prefetched <= link1_prefetched;
       link2_pop <= link1_pop && !splice_to_empty && !rebuild_start;
       link2_corrected <= (link1_read || link1_pop || link1_scrub) && link_decode_corrected;
       link2_uncorrectable <= (link1_read || link1_pop || link1_scrub) && link_decode_uncorrectable;
@@ -609,7 +616,23 @@ module khb_bank
   assign bank_bus.sweeping = sweeping;
 
   // quarantine
-  assign link_error_found = link2_valid && link2_uncorrectable;
+  // A link scrub of an entry that is prefetched or waits for its append quarantines nothing,
+  // because the pop has already taken its next pointer and the append rewrites the whole word.
+  always_comb begin
+    scrub_prefetched = 1'b0;
+    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+      if (PREFETCH_FILL_W'(index) < prefetch_fill && prefetch_entries[index] == scrub_entry) begin
+        scrub_prefetched = 1'b1;
+      end
+    end
+    for (int index = 0; index < APPEND_DEPTH; index++) begin
+      if (append_queued[index] && append_entries[index] == scrub_entry) begin
+        scrub_prefetched = 1'b1;
+      end
+    end
+  end
+
+  assign link_error_found = link2_valid && link2_uncorrectable && !link2_prefetched;
   assign state_error_found = free_head_uncorrectable || free_tail_uncorrectable ||
       free_count_uncorrectable;
   assign quarantine_set = !sweeping &&

@@ -1173,3 +1173,69 @@ async def scrub_meets_release(dut):
                 if not result["corrected"] or result["uncorrectable"] or result["written"] or watch.stored() != original:
                     raise BankModelError(f"{where}: correction lost in a release")
     await bench.take_everything("release_walk")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def prefetched_link_double_error(dut):
+    bench = BankBench(dut, 27)
+    await bench.start()
+    bench.check_offer()
+
+    # prefetched entry, scrubbed from before to after the append that rewrites it
+    orders = set()
+    for scrub_at in range(6):
+        entry = bench.model.free[0]
+        flip(bench, 1, entry, (1, 9))
+        await bench.step()
+        name = f"prefetched{scrub_at}"
+
+        def append(name=name):
+            bench.appends.append((name, bench.rng.getrandbits(RECORD_W), 5))
+
+        watch, result, counted = await watched(bench, 1, entry, scrub_at, 2, append)
+        where = f"link word {entry}, accesses {watch.events}, scrub {result}"
+        check_counts(watch, counted, 1)
+        reads, writes = watch.reads(), watch.writes()
+        if bench.handed_out[-1] != entry or len(reads) != 1 or len(writes) != 1:
+            raise BankModelError(f"{where}: expected one scrub read and the append alone")
+        _, link = bench.model.contents[entry]
+        if watch.stored() != encode(link, LINK_CODE_W):
+            raise BankModelError(f"{where}: append not kept")
+        read_first = reads[0][0] < writes[0][0]
+        if result["uncorrectable"] != int(read_first) or result["corrected"] or result["written"]:
+            raise BankModelError(f"{where}: scrub reported wrongly")
+        if bench.read_signal("quarantined") or not bench.read_signal("in_service"):
+            raise BankModelError(f"{where}: bank quarantined for a prefetched entry")
+        orders.add("scrub first" if read_first else "append first")
+        bench.reads.append(bench.expect_contents(entry))
+        await bench.drain(50)
+    require_orders(orders, ("scrub first", "append first"), "prefetched link word")
+
+    # same double error in a list entry
+    await bench.append_many(["listed"] * 3)
+    await bench.idle(SETTLE_CYCLES)
+    bench.check_offer()
+    entry = bench.model.lists["listed"][1]
+    flip(bench, 1, entry, (0, 12))
+    await bench.step()
+    flipped = int(link_word(dut, entry).value)
+    watch, result, counted = await watched(bench, 1, entry, scrub_at=0)
+    check_counts(watch, counted, 1)
+    if not result["uncorrectable"] or watch.writes() or watch.stored() != flipped:
+        raise BankModelError(f"listed link word {entry}: accesses {watch.events}, scrub {result}")
+    if not bench.read_signal("quarantined"):
+        raise BankModelError(f"listed link word {entry}: bank not quarantined")
+
+    # and in a free entry behind the prefetch
+    await bench.reset()
+    bench.check_offer()
+    entry = bench.model.free[10]
+    flip(bench, 1, entry, (3, 7))
+    await bench.step()
+    flipped = int(link_word(dut, entry).value)
+    watch, result, counted = await watched(bench, 1, entry, scrub_at=0)
+    check_counts(watch, counted, 1)
+    if not result["uncorrectable"] or watch.writes() or watch.stored() != flipped:
+        raise BankModelError(f"free link word {entry}: accesses {watch.events}, scrub {result}")
+    if not bench.read_signal("quarantined"):
+        raise BankModelError(f"free link word {entry}: bank not quarantined")

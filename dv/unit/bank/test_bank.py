@@ -21,6 +21,7 @@ TESTS = [
     "scrub_meets_release",
     "scrub_meets_sweep",
     "scrub_double_error",
+    "prefetched_link_double_error",
 ]
 
 
