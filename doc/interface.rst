@@ -606,6 +606,7 @@ scrub write-back and splice onto the word         the write-back is dropped and 
 scrub write-back and relink sweep of the word     the write-back is dropped and the swept word stays
 scrub correction and read of one word             both reads are decoded and counted, the read's output is corrected, and the write-back goes ahead
 scrub correction and release of the word's list   the write-back goes ahead, because a splice moves the list onto the free list without changing its words
+data and link scrub of one entry                  served in the same cycle when both ports are free, and each port applies the rules above to its own word
 index write-back and another write of the slot    codewords written after the scrub read keep the newer value, and only the others are written back
 scrub and any other request on one port           the other request is served and the scrub waits
 second fault in a bank waiting for its rebuild    the bank is rebuilt once, after the crossing noted at the first fault is released
@@ -647,19 +648,20 @@ start when ``ready`` rises and start again at address 0 after every reset. The
 index walker does not start a pass at slot 0 while the accounting audit holds
 it back.
 
-A bank accepts a scrub only in a cycle that release, append, read, free-list
-prefetch, the relink sweep and a pending scrub write-back leave free on that
-port. The data and link walkers of one bank share the bank's scrub request.
-When both are due, the request alternates between them every cycle, so that
-neither waits for the other while the bank is idle. The index serves the
-scrubber only in a cycle that admission, release and the crossing reader leave
-unused, as described under Usage return.
+The data and link walkers of a bank each have their own scrub port on the
+bank and never wait for each other. A bank accepts a data scrub in a cycle
+that append, read, the relink sweep and a pending data write-back leave free
+on the data port. It accepts a link scrub in a cycle that release, append,
+read, free-list prefetch, the relink sweep and a pending link write-back leave
+free on the link port. An idle bank therefore serves both walkers in the same
+cycle. The index serves the scrubber only in a cycle that admission, release
+and the crossing reader leave unused, as described under Usage return.
 
 A pass of N steps ends within N × max(1, SCRUB_INTERVAL) cycles in which the
 walker was not refused, with N from the table above. A cycle in which the walker
 is due but not served, or held back at slot 0, does not count. On an idle bank
-both walkers are due in every cycle at interval 0, so each of their passes
-takes 2,048 cycles.
+at interval 0 both walkers take a step in every cycle, so each of their passes
+takes 1,024 cycles.
 
 Write-back
 ~~~~~~~~~~
@@ -668,9 +670,12 @@ A scrub read is decoded like any other read of the word. A bank word with a
 single error is written back corrected, through the port of the word, in the
 first cycle that the port is free. The write-back is dropped when the word has
 been written after the scrub read, by an append, a splice onto the free-list
-tail or the relink sweep. On the bank interface (``khb_bank_if``),
-``scrub_written`` is valid only with ``scrub_done`` and is asserted exactly
-when the write-back of that result was dropped for this reason.
+tail or the relink sweep. The two ports of a bank follow this rule each on
+their own, so a data and a link scrub of one entry can be in flight together.
+On the bank interface (``khb_bank_if``), ``scrub_data_written`` is valid only
+with ``scrub_data_done`` and is asserted exactly when the write-back of that
+result was dropped for this reason, and ``scrub_link_written`` likewise with
+``scrub_link_done``.
 
 The index presents the slot two cycles after the grant, with every write up to
 that cycle merged in. Exactly three cycles after the grant the scrubber writes

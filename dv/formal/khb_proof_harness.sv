@@ -9,8 +9,8 @@ module khb_proof_harness
     localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2,
     localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W)
 ) (
-    input logic clk,
-    input logic rst_n,
+    input  logic clk,
+    input  logic rst_n,
     output logic ready,
 
     // timebase
@@ -179,9 +179,10 @@ module khb_proof_harness
     assign bank_quarantined[bank] = bank_bus[bank].quarantined;
     assign bank_free_count[bank] = bank_bus[bank].free_count;
 
-    assign bank_bus[bank].scrub_valid = 1'b0;
-    assign bank_bus[bank].scrub_link = 1'b0;
-    assign bank_bus[bank].scrub_entry = '0;
+    assign bank_bus[bank].scrub_data_valid = 1'b0;
+    assign bank_bus[bank].scrub_data_entry = '0;
+    assign bank_bus[bank].scrub_link_valid = 1'b0;
+    assign bank_bus[bank].scrub_link_entry = '0;
     assign bank_bus[bank].scrub_rebuild = 1'b0;
     assign bank_bus[bank].scrub_quarantine = 1'b0;
   end

@@ -32,9 +32,10 @@ module khb_bank
   logic [ENTRY_W-1:0] read_entry;
   logic splice_valid;
   list_t splice_list;
-  logic scrub_valid;
-  logic scrub_link;
-  logic [ENTRY_W-1:0] scrub_entry;
+  logic scrub_data_valid;
+  logic [ENTRY_W-1:0] scrub_data_entry;
+  logic scrub_link_valid;
+  logic [ENTRY_W-1:0] scrub_link_entry;
   logic quarantine_request;
   logic rebuild_request;
 
@@ -45,9 +46,10 @@ module khb_bank
   assign read_entry = bank_bus.read_entry;
   assign splice_valid = bank_bus.splice_valid;
   assign splice_list = bank_bus.splice_list;
-  assign scrub_valid = bank_bus.scrub_valid;
-  assign scrub_link = bank_bus.scrub_link;
-  assign scrub_entry = bank_bus.scrub_entry;
+  assign scrub_data_valid = bank_bus.scrub_data_valid;
+  assign scrub_data_entry = bank_bus.scrub_data_entry;
+  assign scrub_link_valid = bank_bus.scrub_link_valid;
+  assign scrub_link_entry = bank_bus.scrub_link_entry;
   assign quarantine_request = bank_bus.admission_quarantine || bank_bus.release_quarantine ||
       bank_bus.reader_quarantine || bank_bus.scrub_quarantine;
   assign rebuild_request = bank_bus.scrub_rebuild;
@@ -116,14 +118,18 @@ module khb_bank
   logic rebuild_start;
   logic data_port_free;
   logic link_port_free;
-  logic scrub_ready;
-  logic scrub_room;
+  logic scrub_data_room;
+  logic scrub_data_ready;
   logic scrub_data_grant;
+  logic scrub_link_room;
+  logic scrub_link_ready;
   logic scrub_link_grant;
   logic writeback_data_grant;
+  logic [ENTRY_W-1:0] writeback_data_entry;
+  record_t writeback_data_value;
   logic writeback_link_grant;
-  logic [ENTRY_W-1:0] writeback_entry;
-  logic [RECORD_W-1:0] writeback_data;
+  logic [ENTRY_W-1:0] writeback_link_entry;
+  link_t writeback_link_value;
 
   // memory ports
   logic data_enable;
@@ -212,12 +218,11 @@ module khb_bank
   assign link_port_free = !splice_grant && !append_grant && !read_grant && !pop_grant &&
       !sweep_grant;
 
-  // scrub reads after any write-back of the scrub pipeline
-  assign scrub_ready = !sweeping && scrub_room &&
-      (scrub_link ? link_port_free && !writeback_link_grant :
-                    data_port_free && !writeback_data_grant);
-  assign scrub_data_grant = scrub_valid && scrub_ready && !scrub_link;
-  assign scrub_link_grant = scrub_valid && scrub_ready && scrub_link;
+  // each port serves its own walker, after any write-back of its scrub pipeline
+  assign scrub_data_ready = !sweeping && scrub_data_room && data_port_free && !writeback_data_grant;
+  assign scrub_data_grant = scrub_data_valid && scrub_data_ready;
+  assign scrub_link_ready = !sweeping && scrub_link_room && link_port_free && !writeback_link_grant;
+  assign scrub_link_grant = scrub_link_valid && scrub_link_ready;
 
   // data port
   assign data_enable = append_grant || read_grant || sweep_grant || writeback_data_grant ||
@@ -231,8 +236,8 @@ module khb_bank
       data_write_address = append_entries[0];
       data_write_value   = append_records[0];
     end else if (writeback_data_grant) begin
-      data_write_address = writeback_entry;
-      data_write_value   = writeback_data;
+      data_write_address = writeback_data_entry;
+      data_write_value   = writeback_data_value;
     end
   end
 
@@ -241,7 +246,7 @@ module khb_bank
     if (read_grant) begin
       data_address = read_entry;
     end else if (scrub_data_grant) begin
-      data_address = scrub_entry;
+      data_address = scrub_data_entry;
     end
   end
 
@@ -280,8 +285,8 @@ module khb_bank
       link_write_address = append_entries[0];
       link_write_value   = append_links[0];
     end else if (writeback_link_grant) begin
-      link_write_address = writeback_entry;
-      link_write_value   = writeback_data[LINK_W-1:0];
+      link_write_address = writeback_link_entry;
+      link_write_value   = writeback_link_value;
     end
   end
 
@@ -292,7 +297,7 @@ module khb_bank
     end else if (pop_grant) begin
       link_address = pop_entry;
     end else if (scrub_link_grant) begin
-      link_address = scrub_entry;
+      link_address = scrub_link_entry;
     end
   end
 
@@ -621,12 +626,12 @@ module khb_bank
   always_comb begin
     scrub_prefetched = 1'b0;
     for (int index = 0; index < PREFETCH_DEPTH; index++) begin
-      if (PREFETCH_FILL_W'(index) < prefetch_fill && prefetch_entries[index] == scrub_entry) begin
+      if (PREFETCH_FILL_W'(index) < prefetch_fill && prefetch_entries[index] == scrub_link_entry) begin
         scrub_prefetched = 1'b1;
       end
     end
     for (int index = 0; index < APPEND_DEPTH; index++) begin
-      if (append_queued[index] && append_entries[index] == scrub_entry) begin
+      if (append_queued[index] && append_entries[index] == scrub_link_entry) begin
         scrub_prefetched = 1'b1;
       end
     end
@@ -651,37 +656,54 @@ module khb_bank
   assign bank_bus.quarantined = quarantined;
   assign bank_bus.free_count  = free_count;
 
-  // scrub pipeline and write-back queue
-  khb_bank_scrub u_scrub (
+  // scrub pipelines and write-back queues, one per port
+  khb_bank_scrub #(
+      .WIDTH(RECORD_W)
+  ) u_data_scrub (
       .clk(clk),
       .rst_n(rst_n),
-      .scrub_data_grant(scrub_data_grant),
-      .scrub_link_grant(scrub_link_grant),
-      .scrub_link(scrub_link),
-      .scrub_entry(scrub_entry),
-      .data_write(data_write),
-      .data_write_address(data_write_address),
-      .link_write(link_write),
-      .link_write_address(link_write_address),
-      .data2_corrected(data2_corrected),
-      .data2_uncorrectable(data2_uncorrectable),
-      .data2_record(data2_record),
-      .link2_corrected(link2_corrected),
-      .link2_uncorrectable(link2_uncorrectable),
-      .link2_link(link2_link),
-      .data_port_free(data_port_free),
-      .link_port_free(link_port_free),
-      .writeback_data_grant(writeback_data_grant),
-      .writeback_link_grant(writeback_link_grant),
-      .writeback_entry(writeback_entry),
-      .writeback_data(writeback_data),
-      .scrub_room(scrub_room),
-      .scrub_done(bank_bus.scrub_done),
-      .scrub_corrected(bank_bus.scrub_corrected),
-      .scrub_uncorrectable(bank_bus.scrub_uncorrectable),
-      .scrub_written(bank_bus.scrub_written)
+      .scrub_grant(scrub_data_grant),
+      .scrub_entry(scrub_data_entry),
+      .write(data_write),
+      .write_address(data_write_address),
+      .read_corrected(data2_corrected),
+      .read_uncorrectable(data2_uncorrectable),
+      .read_data(data2_record),
+      .port_free(data_port_free),
+      .writeback_grant(writeback_data_grant),
+      .writeback_entry(writeback_data_entry),
+      .writeback_data(writeback_data_value),
+      .scrub_room(scrub_data_room),
+      .scrub_done(bank_bus.scrub_data_done),
+      .scrub_corrected(bank_bus.scrub_data_corrected),
+      .scrub_uncorrectable(bank_bus.scrub_data_uncorrectable),
+      .scrub_written(bank_bus.scrub_data_written)
   );
 
-  assign bank_bus.scrub_ready = scrub_ready;
+  khb_bank_scrub #(
+      .WIDTH(LINK_W)
+  ) u_link_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_grant(scrub_link_grant),
+      .scrub_entry(scrub_link_entry),
+      .write(link_write),
+      .write_address(link_write_address),
+      .read_corrected(link2_corrected),
+      .read_uncorrectable(link2_uncorrectable),
+      .read_data(link2_link),
+      .port_free(link_port_free),
+      .writeback_grant(writeback_link_grant),
+      .writeback_entry(writeback_link_entry),
+      .writeback_data(writeback_link_value),
+      .scrub_room(scrub_link_room),
+      .scrub_done(bank_bus.scrub_link_done),
+      .scrub_corrected(bank_bus.scrub_link_corrected),
+      .scrub_uncorrectable(bank_bus.scrub_link_uncorrectable),
+      .scrub_written(bank_bus.scrub_link_written)
+  );
+
+  assign bank_bus.scrub_data_ready = scrub_data_ready;
+  assign bank_bus.scrub_link_ready = scrub_link_ready;
 
 endmodule

@@ -3,6 +3,7 @@ module khb_bank_checker
 #(
     parameter int DEPTH = BANK_DEPTH,
     localparam int FREE_COUNT_W = $clog2(BANK_DEPTH + 1),
+    localparam int PORTS = 2,
     localparam int TOTAL_W = FREE_COUNT_W + 2
 ) (
     input logic clk,
@@ -28,9 +29,6 @@ module khb_bank_checker
     input logic scrub_link_grant,
     input logic [1:0] append_queued,
     input logic append_due,
-    input logic [1:0] scrub_queued,
-    input logic scrub2_stays,
-    input logic scrub_queue_leave,
     input logic [ENTRY_W-1:0] read_entry,
     input logic [ENTRY_W-1:0] append_entry,
     input logic [ENTRY_W-1:0] splice_head,
@@ -39,19 +37,20 @@ module khb_bank_checker
     input logic [ENTRY_W-1:0] data_write_address,
     input logic link_write,
     input logic [ENTRY_W-1:0] link_write_address,
-    input logic [ENTRY_W-1:0] scrub_entry,
-    input logic scrub1_valid,
-    input logic scrub1_link,
-    input logic [ENTRY_W-1:0] scrub1_entry,
-    input logic scrub2_valid,
-    input logic scrub2_link,
-    input logic [ENTRY_W-1:0] scrub2_entry,
-    input logic scrub2_corrected,
-    input logic scrub2_uncorrectable,
-    input logic [1:0] scrub_queue_link,
-    input logic [1:0][ENTRY_W-1:0] scrub_queue_entry,
-    input logic [1:0] scrub_queue_corrected,
-    input logic [1:0] scrub_queue_uncorrectable
+    input logic [ENTRY_W-1:0] scrub_data_entry,
+    input logic [ENTRY_W-1:0] scrub_link_entry,
+    input logic [PORTS-1:0] scrub1_valid,
+    input logic [PORTS-1:0][ENTRY_W-1:0] scrub1_entry,
+    input logic [PORTS-1:0] scrub2_valid,
+    input logic [PORTS-1:0][ENTRY_W-1:0] scrub2_entry,
+    input logic [PORTS-1:0] scrub2_corrected,
+    input logic [PORTS-1:0] scrub2_uncorrectable,
+    input logic [PORTS-1:0] scrub2_stays,
+    input logic [PORTS-1:0][1:0] scrub_queued,
+    input logic [PORTS-1:0] scrub_queue_leave,
+    input logic [PORTS-1:0][1:0][ENTRY_W-1:0] scrub_queue_entry,
+    input logic [PORTS-1:0][1:0] scrub_queue_corrected,
+    input logic [PORTS-1:0][1:0] scrub_queue_uncorrectable
 );
 
   // The simulator can see a clock edge at time zero, before the testbench drives reset, so
@@ -140,10 +139,16 @@ module khb_bank_checker
       read_grant, 2
   ));
 
-  // scrub
-  scrub_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      scrub2_stays && (&scrub_queued) |-> scrub_queue_leave);
+  // scrub pipelines, data port first
+  for (genvar port = 0; port < PORTS; port++) begin : g_scrub_queue
+    scrub_queue_room :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        scrub2_stays[port] && (&scrub_queued[port]) |-> scrub_queue_leave[port]);
+  end
+
+  both_walkers_served :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      scrub_data_grant && scrub_link_grant);
 
   // Each word keeps two flags from its last scrub read on. One is set by any write other than
   // a write-back, the other by an uncorrectable scrub read.
@@ -154,10 +159,10 @@ module khb_bank_checker
 
   always @(posedge clk) begin
     if (scrub_data_grant) begin
-      data_dirty[scrub_entry] <= 1'b0;
+      data_dirty[scrub_data_entry] <= 1'b0;
     end
     if (scrub_link_grant) begin
-      link_dirty[scrub_entry] <= 1'b0;
+      link_dirty[scrub_link_entry] <= 1'b0;
     end
     if (data_write && !writeback_data_grant) begin
       data_dirty[data_write_address] <= 1'b1;
@@ -165,11 +170,11 @@ module khb_bank_checker
     if (link_write && !writeback_link_grant) begin
       link_dirty[link_write_address] <= 1'b1;
     end
-    if (scrub2_valid && !scrub2_link) begin
-      data_bad[scrub2_entry] <= scrub2_uncorrectable;
+    if (scrub2_valid[0]) begin
+      data_bad[scrub2_entry[0]] <= scrub2_uncorrectable[0];
     end
-    if (scrub2_valid && scrub2_link) begin
-      link_bad[scrub2_entry] <= scrub2_uncorrectable;
+    if (scrub2_valid[1]) begin
+      link_bad[scrub2_entry[1]] <= scrub2_uncorrectable[1];
     end
   end
 
@@ -207,23 +212,27 @@ module khb_bank_checker
     return kinds;
   endfunction
 
-  logic [MEET_KINDS-1:0] early_meets;
+  logic [PORTS-1:0][MEET_KINDS-1:0] early_meets;
   logic [MEET_KINDS-1:0] correction_meets;
 
   always @(posedge clk) begin
-    early_meets <= scrub1_valid ? meets(scrub1_entry, scrub1_link) : '0;
+    for (int port = 0; port < PORTS; port++) begin
+      early_meets[port] <= scrub1_valid[port] ? meets(scrub1_entry[port], port == 1) : '0;
+    end
   end
 
   always_comb begin
     correction_meets = '0;
-    if (scrub2_valid && scrub2_corrected && !scrub2_uncorrectable) begin
-      correction_meets = early_meets | meets(scrub2_entry, scrub2_link);
-    end
-    for (int index = 0; index < 2; index++) begin
-      if (scrub_queued[index] && scrub_queue_corrected[index] &&
-          !scrub_queue_uncorrectable[index]) begin
-        correction_meets = correction_meets |
-            meets(scrub_queue_entry[index], scrub_queue_link[index]);
+    for (int port = 0; port < PORTS; port++) begin
+      if (scrub2_valid[port] && scrub2_corrected[port] && !scrub2_uncorrectable[port]) begin
+        correction_meets = correction_meets | early_meets[port] |
+            meets(scrub2_entry[port], port == 1);
+      end
+      for (int index = 0; index < 2; index++) begin
+        if (scrub_queued[port][index] && scrub_queue_corrected[port][index] &&
+            !scrub_queue_uncorrectable[port][index]) begin
+          correction_meets = correction_meets | meets(scrub_queue_entry[port][index], port == 1);
+        end
       end
     end
   end
@@ -278,19 +287,20 @@ bind khb_bank khb_bank_checker #(
     .splice_head(splice_list.head),
     .splice_tail(splice_list.tail),
     .append_entry(append_entries[0]),
-    .scrub1_valid(u_scrub.scrub1_valid),
-    .scrub1_link(u_scrub.scrub1_link),
-    .scrub1_entry(u_scrub.scrub1_entry),
-    .scrub2_valid(u_scrub.scrub2_valid),
-    .scrub2_link(u_scrub.scrub2_link),
-    .scrub2_entry(u_scrub.scrub2_entry),
-    .scrub2_corrected(u_scrub.scrub2_corrected),
-    .scrub2_uncorrectable(u_scrub.scrub2_uncorrectable),
-    .scrub2_stays(u_scrub.scrub2_stays),
-    .scrub_queued(u_scrub.scrub_queued),
-    .scrub_queue_leave(u_scrub.scrub_queue_leave),
-    .scrub_queue_link(u_scrub.scrub_queue_link),
-    .scrub_queue_entry(u_scrub.scrub_queue_entry),
-    .scrub_queue_corrected(u_scrub.scrub_queue_corrected),
-    .scrub_queue_uncorrectable(u_scrub.scrub_queue_uncorrectable)
+    .scrub1_valid({u_link_scrub.scrub1_valid, u_data_scrub.scrub1_valid}),
+    .scrub1_entry({u_link_scrub.scrub1_entry, u_data_scrub.scrub1_entry}),
+    .scrub2_valid({u_link_scrub.scrub2_valid, u_data_scrub.scrub2_valid}),
+    .scrub2_entry({u_link_scrub.scrub2_entry, u_data_scrub.scrub2_entry}),
+    .scrub2_corrected({u_link_scrub.read_corrected, u_data_scrub.read_corrected}),
+    .scrub2_uncorrectable({u_link_scrub.read_uncorrectable, u_data_scrub.read_uncorrectable}),
+    .scrub2_stays({u_link_scrub.scrub2_stays, u_data_scrub.scrub2_stays}),
+    .scrub_queued({u_link_scrub.scrub_queued, u_data_scrub.scrub_queued}),
+    .scrub_queue_leave({u_link_scrub.scrub_queue_leave, u_data_scrub.scrub_queue_leave}),
+    .scrub_queue_entry({u_link_scrub.scrub_queue_entry, u_data_scrub.scrub_queue_entry}),
+    .scrub_queue_corrected({
+      u_link_scrub.scrub_queue_corrected, u_data_scrub.scrub_queue_corrected
+    }),
+    .scrub_queue_uncorrectable({
+      u_link_scrub.scrub_queue_uncorrectable, u_data_scrub.scrub_queue_uncorrectable
+    })
 );

@@ -18,7 +18,6 @@ module khb_scrubber_checker
     input logic [NUM_BANKS-1:0] link_request,
     input logic [NUM_BANKS-1:0] link_grant,
     input logic [NUM_BANKS-1:0][PASS_W-1:0] link_passes,
-    input logic [NUM_BANKS-1:0] present_link,
     input logic index_request,
     input logic index_grant,
     input logic [PASS_W-1:0] index_passes,
@@ -128,34 +127,6 @@ module khb_scrubber_checker
     pass_counts_by_one :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         pass_done |-> passes[walker] == last_passes + 1'b1);
-  end
-
-  // shared bank port
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_port
-    one_walker_per_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !(data_grant[bank] && link_grant[bank]));
-
-    link_offered_when_asked :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        present_link[bank] |-> link_request[bank]);
-
-    // the turn passes on after every grant
-    logic link_passed_data;
-    logic data_passed_link;
-
-    always_ff @(posedge clk) begin
-      link_passed_data <= data_request[bank] && !data_grant[bank] && link_grant[bank];
-      data_passed_link <= link_request[bank] && !link_grant[bank] && data_grant[bank];
-    end
-
-    data_not_starved :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        data_request[bank] && !data_grant[bank] && link_passed_data |-> !link_grant[bank]);
-
-    link_not_starved :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        link_request[bank] && !link_grant[bank] && data_passed_link |-> !data_grant[bank]);
   end
 
   // index write-back

@@ -26,15 +26,21 @@ interface khb_bank_if;
   logic splice_ready;
   list_t splice_list;
 
-  // scrubber: read, correct and write back one word
-  logic scrub_valid;
-  logic scrub_ready;
-  logic scrub_link;
-  logic [ENTRY_W-1:0] scrub_entry;
-  logic scrub_done;
-  logic scrub_corrected;
-  logic scrub_uncorrectable;
-  logic scrub_written;
+  // scrubber: read, correct and write back one word per port
+  logic scrub_data_valid;
+  logic scrub_data_ready;
+  logic [ENTRY_W-1:0] scrub_data_entry;
+  logic scrub_data_done;
+  logic scrub_data_corrected;
+  logic scrub_data_uncorrectable;
+  logic scrub_data_written;
+  logic scrub_link_valid;
+  logic scrub_link_ready;
+  logic [ENTRY_W-1:0] scrub_link_entry;
+  logic scrub_link_done;
+  logic scrub_link_corrected;
+  logic scrub_link_uncorrectable;
+  logic scrub_link_written;
 
   // quarantine and rebuild
   logic admission_quarantine;
@@ -67,14 +73,20 @@ interface khb_bank_if;
       input splice_valid,
       output splice_ready,
       input splice_list,
-      input scrub_valid,
-      output scrub_ready,
-      input scrub_link,
-      input scrub_entry,
-      output scrub_done,
-      output scrub_corrected,
-      output scrub_uncorrectable,
-      output scrub_written,
+      input scrub_data_valid,
+      output scrub_data_ready,
+      input scrub_data_entry,
+      output scrub_data_done,
+      output scrub_data_corrected,
+      output scrub_data_uncorrectable,
+      output scrub_data_written,
+      input scrub_link_valid,
+      output scrub_link_ready,
+      input scrub_link_entry,
+      output scrub_link_done,
+      output scrub_link_corrected,
+      output scrub_link_uncorrectable,
+      output scrub_link_written,
       input admission_quarantine,
       input release_quarantine,
       input reader_quarantine,
@@ -119,14 +131,20 @@ interface khb_bank_if;
   );
 
   modport scrubber(
-      output scrub_valid,
-      input scrub_ready,
-      output scrub_link,
-      output scrub_entry,
-      input scrub_done,
-      input scrub_corrected,
-      input scrub_uncorrectable,
-      input scrub_written,
+      output scrub_data_valid,
+      input scrub_data_ready,
+      output scrub_data_entry,
+      input scrub_data_done,
+      input scrub_data_corrected,
+      input scrub_data_uncorrectable,
+      input scrub_data_written,
+      output scrub_link_valid,
+      input scrub_link_ready,
+      output scrub_link_entry,
+      input scrub_link_done,
+      input scrub_link_corrected,
+      input scrub_link_uncorrectable,
+      input scrub_link_written,
       output scrub_rebuild,
       output scrub_quarantine,
       input quarantined,

@@ -27,14 +27,11 @@ module khb_scrubber
   logic [NUM_BANKS-1:0] link_grant;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] link_entry;
   logic [NUM_BANKS-1:0][PASS_W-1:0] link_passes;
-  logic [NUM_BANKS-1:0] link_turn;
-  logic [NUM_BANKS-1:0] present_link;
-  logic [NUM_BANKS-1:0] scrub_ready;
   logic [NUM_BANKS-1:0] rebuild;
-  logic [NUM_BANKS-1:0] scrub_done;
-  logic [NUM_BANKS-1:0] scrub_corrected;
-  logic [NUM_BANKS-1:0] scrub_uncorrectable;
-  logic [NUM_BANKS-1:0] scrub_written;
+  logic [NUM_BANKS-1:0][1:0] scrub_done;
+  logic [NUM_BANKS-1:0][1:0] scrub_corrected;
+  logic [NUM_BANKS-1:0][1:0] scrub_uncorrectable;
+  logic [NUM_BANKS-1:0][1:0] scrub_written;
   logic unused_results;
   logic [PASS_W-1:0] index_passes;
   logic pass_hold;
@@ -76,30 +73,25 @@ module khb_scrubber
         .passes(link_passes[bank])
     );
 
-    // The bank answers scrub_ready for the port that scrub_link names, so only one walker is
-    // offered per cycle. The offer alternates while both wait, whatever the bank answered.
-    assign present_link[bank] = link_request[bank] && (!data_request[bank] || link_turn[bank]);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        link_turn[bank] <= 1'b0;
-      end else if (data_request[bank] && link_request[bank]) begin
-        link_turn[bank] <= !link_turn[bank];
-      end
-    end
-
-    assign bank_bus[bank].scrub_valid = data_request[bank] || link_request[bank];
-    assign bank_bus[bank].scrub_link = present_link[bank];
-    assign bank_bus[bank].scrub_entry = present_link[bank] ? link_entry[bank] : data_entry[bank];
-    assign scrub_ready[bank] = bank_bus[bank].scrub_ready;
-    assign data_grant[bank] = data_request[bank] && !present_link[bank] && scrub_ready[bank];
-    assign link_grant[bank] = present_link[bank] && scrub_ready[bank];
+    // each walker has its own port
+    assign bank_bus[bank].scrub_data_valid = data_request[bank];
+    assign bank_bus[bank].scrub_data_entry = data_entry[bank];
+    assign data_grant[bank] = data_request[bank] && bank_bus[bank].scrub_data_ready;
+    assign bank_bus[bank].scrub_link_valid = link_request[bank];
+    assign bank_bus[bank].scrub_link_entry = link_entry[bank];
+    assign link_grant[bank] = link_request[bank] && bank_bus[bank].scrub_link_ready;
 
     // The bank writes back and counts by itself, so the walkers ignore the results.
-    assign scrub_done[bank] = bank_bus[bank].scrub_done;
-    assign scrub_corrected[bank] = bank_bus[bank].scrub_corrected;
-    assign scrub_uncorrectable[bank] = bank_bus[bank].scrub_uncorrectable;
-    assign scrub_written[bank] = bank_bus[bank].scrub_written;
+    assign scrub_done[bank] = {bank_bus[bank].scrub_link_done, bank_bus[bank].scrub_data_done};
+    assign scrub_corrected[bank] = {
+      bank_bus[bank].scrub_link_corrected, bank_bus[bank].scrub_data_corrected
+    };
+    assign scrub_uncorrectable[bank] = {
+      bank_bus[bank].scrub_link_uncorrectable, bank_bus[bank].scrub_data_uncorrectable
+    };
+    assign scrub_written[bank] = {
+      bank_bus[bank].scrub_link_written, bank_bus[bank].scrub_data_written
+    };
 
     // quarantine and rebuild
     assign bank_quarantined[bank] = bank_bus[bank].quarantined;

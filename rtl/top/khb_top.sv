@@ -160,17 +160,23 @@ module khb_top
     logic unused_audit;
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-      assign bank_bus[bank].scrub_valid = 1'b0;
-      assign bank_bus[bank].scrub_link = 1'b0;
-      assign bank_bus[bank].scrub_entry = '0;
+      assign bank_bus[bank].scrub_data_valid = 1'b0;
+      assign bank_bus[bank].scrub_data_entry = '0;
+      assign bank_bus[bank].scrub_link_valid = 1'b0;
+      assign bank_bus[bank].scrub_link_entry = '0;
       assign bank_bus[bank].scrub_rebuild = 1'b0;
       assign bank_bus[bank].scrub_quarantine = 1'b0;
       assign unused_bank_results[bank] = ^{
-          bank_bus[bank].scrub_ready,
-          bank_bus[bank].scrub_done,
-          bank_bus[bank].scrub_corrected,
-          bank_bus[bank].scrub_uncorrectable,
-          bank_bus[bank].scrub_written,
+          bank_bus[bank].scrub_data_ready,
+          bank_bus[bank].scrub_data_done,
+          bank_bus[bank].scrub_data_corrected,
+          bank_bus[bank].scrub_data_uncorrectable,
+          bank_bus[bank].scrub_data_written,
+          bank_bus[bank].scrub_link_ready,
+          bank_bus[bank].scrub_link_done,
+          bank_bus[bank].scrub_link_corrected,
+          bank_bus[bank].scrub_link_uncorrectable,
+          bank_bus[bank].scrub_link_written,
           bank_bus[bank].free_count
       };
     end

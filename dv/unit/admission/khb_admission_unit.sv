@@ -223,16 +223,17 @@ module khb_admission_unit
     assign bank_bus[bank].release_quarantine = release_quarantine[bank];
 
     // scrubber idle
-    assign bank_bus[bank].scrub_valid = 1'b0;
-    assign bank_bus[bank].scrub_link = 1'b0;
-    assign bank_bus[bank].scrub_entry = '0;
+    assign bank_bus[bank].scrub_data_valid = 1'b0;
+    assign bank_bus[bank].scrub_data_entry = '0;
+    assign bank_bus[bank].scrub_link_valid = 1'b0;
+    assign bank_bus[bank].scrub_link_entry = '0;
     assign bank_bus[bank].scrub_rebuild = 1'b0;
     assign bank_bus[bank].scrub_quarantine = 1'b0;
   end
 
-  assign audit_bus.reload_valid = 1'b0;
+  assign audit_bus.reload_valid  = 1'b0;
   assign audit_bus.reload_column = '0;
-  assign audit_bus.reload_value = '0;
+  assign audit_bus.reload_value  = '0;
 
   khb_admission u_admission (
       .clk(clk),

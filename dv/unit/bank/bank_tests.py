@@ -23,6 +23,8 @@ CLOCK_NS = 4
 # another seed for the random tests, fixed at zero in regression
 EXTRA_SEED = int(os.environ.get("KHB_EXTRA_SEED", "0"))
 SWEEP_LIMIT = 4 * BANK_DEPTH
+# scrub ports by their link flag
+SCRUB_PORTS = ("data", "link")
 SETTLE_CYCLES = 16
 PULSES = (
     "data_corrected",
@@ -40,9 +42,10 @@ INPUTS = (
     "read_entry",
     "splice_valid",
     "splice_list",
-    "scrub_valid",
-    "scrub_link",
-    "scrub_entry",
+    "scrub_data_valid",
+    "scrub_data_entry",
+    "scrub_link_valid",
+    "scrub_link_entry",
     "admission_quarantine",
     "release_quarantine",
     "reader_quarantine",
@@ -187,31 +190,33 @@ class BankBench:
             dut.splice_valid.value = 1
             dut.splice_list.value = self.model.list_word(splice_offered)
 
-        # scrub side
-        scrub_offered = None
-        dut.scrub_valid.value = 0
-        if self.scrubs:
-            scrub_offered = self.scrubs[0]
-            dut.scrub_valid.value = 1
-            dut.scrub_link.value = scrub_offered[0]
-            dut.scrub_entry.value = scrub_offered[1]
+        # scrub side, the oldest request of each port
+        scrub_offered = {}
+        for request in self.scrubs:
+            scrub_offered.setdefault(request[0], request)
+        for link, port in enumerate(SCRUB_PORTS):
+            getattr(dut, f"scrub_{port}_valid").value = int(link in scrub_offered)
+            if link in scrub_offered:
+                getattr(dut, f"scrub_{port}_entry").value = scrub_offered[link][1]
 
         await ReadOnly()
         for name in PULSES:
             self.pulses[name] += self.read_signal(name)
-        if scrub_offered and self.read_signal("scrub_ready"):
-            self.scrubs.popleft()
-            self.scrub_accepted.append(self.cycle)
-        if self.read_signal("scrub_written"):
-            self.scrub_writes.append(self.cycle)
-        if self.read_signal("scrub_done"):
-            self.scrub_results.append(
-                {
-                    "cycle": self.cycle,
-                    "corrected": self.read_signal("scrub_corrected"),
-                    "uncorrectable": self.read_signal("scrub_uncorrectable"),
-                }
-            )
+        for link, port in enumerate(SCRUB_PORTS):
+            if link in scrub_offered and self.read_signal(f"scrub_{port}_ready"):
+                self.scrubs.remove(scrub_offered[link])
+                self.scrub_accepted.append((self.cycle, link))
+            if self.read_signal(f"scrub_{port}_written"):
+                self.scrub_writes.append((self.cycle, link))
+            if self.read_signal(f"scrub_{port}_done"):
+                self.scrub_results.append(
+                    {
+                        "cycle": self.cycle,
+                        "link": link,
+                        "corrected": self.read_signal(f"scrub_{port}_corrected"),
+                        "uncorrectable": self.read_signal(f"scrub_{port}_uncorrectable"),
+                    }
+                )
         for watch in self.watches:
             watch.sample(self.cycle)
 
@@ -642,7 +647,7 @@ async def scrub_words(dut):
                 f"scrub reported {result}, written pulses {bench.scrub_writes}, left word {int(handle.value):#x}, "
                 f"expected {stored:#x}"
             )
-        written = [cycle for cycle in bench.scrub_writes if bench.scrub_accepted[-1] <= cycle]
+        written = [cycle for cycle, _ in bench.scrub_writes if bench.scrub_accepted[-1][0] <= cycle]
         if not result["corrected"] or result["uncorrectable"] or written:
             raise BankModelError(f"scrub of a single error reported {result}, written pulses {bench.scrub_writes}")
 
@@ -653,7 +658,7 @@ async def scrub_words(dut):
     flipped = int(handle.value)
     result = await scrub(bench, 0, double)
     await bench.idle(4)
-    written = [cycle for cycle in bench.scrub_writes if bench.scrub_accepted[-1] <= cycle]
+    written = [cycle for cycle, _ in bench.scrub_writes if bench.scrub_accepted[-1][0] <= cycle]
     if not result["uncorrectable"] or written or int(handle.value) != flipped:
         raise BankModelError(f"scrub of a double error reported {result} and left {int(handle.value):#x}")
 
@@ -801,10 +806,12 @@ def flip(bench, link, entry, bits):
     bench.deposits.append((ram_of(bench.dut, link).memory[entry], bits))
 
 
-async def watched(bench, link, entry, scrub_at=None, operation_at=None, operation=None, limit=3000):
-    watch = WordWatch(bench.dut, link, entry)
-    watch.start = bench.cycle + 1
-    bench.watches = [watch]
+async def watched_ports(bench, links, entry, scrub_at=None, operation_at=None, operation=None, limit=3000):
+    """Scrubs of one entry on the given ports in one cycle, and one competing operation."""
+    watches = {link: WordWatch(bench.dut, link, entry) for link in links}
+    for watch in watches.values():
+        watch.start = bench.cycle + 1
+    bench.watches = list(watches.values())
     pulses = Counter(bench.pulses)
     results = len(bench.scrub_results)
     written = len(bench.scrub_writes)
@@ -812,7 +819,7 @@ async def watched(bench, link, entry, scrub_at=None, operation_at=None, operatio
 
     for offset in range(last + 1):
         if offset == scrub_at:
-            bench.scrubs.append((link, entry))
+            bench.scrubs.extend((link, entry) for link in links)
         if offset == operation_at:
             operation()
         await bench.step()
@@ -820,7 +827,7 @@ async def watched(bench, link, entry, scrub_at=None, operation_at=None, operatio
 
     waiting = scrub_at is not None
     for _ in range(limit):
-        done = not waiting or len(bench.scrub_results) > results
+        done = not waiting or len(bench.scrub_results) >= results + len(links)
         if done and not bench.busy() and not bench.read_signal("sweeping"):
             break
         await bench.step()
@@ -829,18 +836,35 @@ async def watched(bench, link, entry, scrub_at=None, operation_at=None, operatio
     await bench.idle(SETTLE_CYCLES)
     bench.watches = []
 
-    finished = bench.scrub_results[results:]
-    if len(finished) != (1 if waiting else 0):
-        raise BankModelError(f"entry {entry}: {len(finished)} scrub results for {int(waiting)} scrubs")
-    counted = Counter({name: bench.pulses[name] - pulses[name] for name in PULSES})
+    outcome = {}
+    for link, watch in watches.items():
+        finished = [result for result in bench.scrub_results[results:] if result["link"] == link]
+        if len(finished) != (1 if waiting else 0):
+            raise BankModelError(f"entry {entry}: {len(finished)} scrub results for {int(waiting)} scrubs")
 
-    # scrub_written pulses are counted over the whole case, because no cycle is given for them
-    result = None
-    if finished:
-        result = dict(finished[0], written=len(bench.scrub_writes) - written)
-        result["written_at"] = [cycle - watch.start for cycle in bench.scrub_writes[written:]]
-        result["done_at"] = result["cycle"] - watch.start
-    return watch, result, counted
+        # with both ports watched, the pulses of the other port are left out
+        other = SCRUB_PORTS[1 - link] if len(links) > 1 else None
+        counted = Counter(
+            {name: bench.pulses[name] - pulses[name] for name in PULSES if not (other and name.startswith(other))}
+        )
+
+        # scrub_written pulses are counted over the whole case, because no cycle is given for them
+        result = None
+        if finished:
+            writes = [cycle for cycle, port in bench.scrub_writes[written:] if port == link]
+            result = dict(finished[0], written=len(writes))
+            result["written_at"] = [cycle - watch.start for cycle in writes]
+            result["done_at"] = result["cycle"] - watch.start
+            result["accepted_at"] = [
+                cycle - watch.start for cycle, port in bench.scrub_accepted if port == link and cycle >= watch.start
+            ]
+        outcome[link] = (watch, result, counted)
+    return outcome
+
+
+async def watched(bench, link, entry, scrub_at=None, operation_at=None, operation=None, limit=3000):
+    outcome = await watched_ports(bench, (link,), entry, scrub_at, operation_at, operation, limit)
+    return outcome[link]
 
 
 def check_counts(watch, counted, link):
@@ -1239,3 +1263,177 @@ async def prefetched_link_double_error(dut):
         raise BankModelError(f"free link word {entry}: accesses {watch.events}, scrub {result}")
     if not bench.read_signal("quarantined"):
         raise BankModelError(f"free link word {entry}: bank not quarantined")
+
+
+def flip_both(bench, entry):
+    originals = {link: int(ram_of(bench.dut, link).memory[entry].value) for link in (0, 1)}
+    flip(bench, 0, entry, (bench.rng.randrange(47),))
+    flip(bench, 1, entry, (bench.rng.randrange(20),))
+    return originals
+
+
+def check_writeback_alone(where, watch, result, counted, link, original, reads=1):
+    check_counts(watch, counted, link)
+    writes = watch.writes()
+    if len(watch.reads()) != reads or len(writes) != 1 or writes[0][1] != original:
+        raise BankModelError(f"{where}: expected {reads} reads and one write-back of {original:#x}")
+    if not result["corrected"] or result["uncorrectable"] or result["written"] or watch.stored() != original:
+        raise BankModelError(f"{where}: correction lost")
+
+
+async def calibrate_both(bench, entry):
+    # both scrubs of one entry, uncontested, must be granted together
+    originals = flip_both(bench, entry)
+    await bench.step()
+    outcome = await watched_ports(bench, (0, 1), entry, scrub_at=0)
+    for link, (watch, result, counted) in outcome.items():
+        where = f"{SCRUB_PORTS[link]} word {entry}, accesses {watch.events}, scrub {result}"
+        check_writeback_alone(where, watch, result, counted, link, originals[link])
+    accepted = [outcome[link][1]["accepted_at"] for link in (0, 1)]
+    if len(accepted[0]) != 1 or accepted[0] != accepted[1]:
+        raise BankModelError(f"idle bank granted the data and link scrubs of entry {entry} at {accepted}")
+    read_cycle = outcome[0][0].reads()[0][0]
+    writeback_cycle = max(outcome[link][0].writes()[0][0] for link in (0, 1))
+    return read_cycle, writeback_cycle
+
+
+def check_meetings(dut, kind):
+    if int(getattr(dut.u_bank.u_checker, f"{kind}_meetings").value) == 0:
+        raise BankModelError(f"no scrub correction met a {kind}")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def both_scrubs_meet_read(dut):
+    bench = BankBench(dut, 28)
+    await bench.start()
+    await bench.append_many([f"read{index % 3}" for index in range(60)])
+    await bench.idle(SETTLE_CYCLES)
+    entries = iter(sorted(bench.model.owner))
+
+    def read(entry):
+        return lambda: bench.reads.append(bench.expect_contents(entry))
+
+    scrub_read, scrub_writeback = await calibrate_both(bench, next(entries))
+    entry = next(entries)
+    read_access = await calibrate_operation(bench, 0, entry, read(entry))
+
+    orders = {0: set(), 1: set()}
+    for scrub_at, read_at in offsets(scrub_read, scrub_writeback, read_access):
+        entry = next(entries)
+        originals = flip_both(bench, entry)
+        await bench.step()
+        outcome = await watched_ports(bench, (0, 1), entry, scrub_at, read_at, read(entry))
+        for link, (watch, result, counted) in outcome.items():
+            where = f"{SCRUB_PORTS[link]} word {entry}, accesses {watch.events}, scrub {result}"
+            check_writeback_alone(where, watch, result, counted, link, originals[link], reads=2)
+            late = [cycle for cycle, _ in watch.reads() if cycle > watch.writes()[0][0]]
+            orders[link].add("after the write-back" if late else "before the write-back")
+    for link in (0, 1):
+        require_orders(orders[link], ("before the write-back", "after the write-back"), f"{SCRUB_PORTS[link]} read")
+    check_meetings(dut, "read")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def both_scrubs_meet_append(dut):
+    bench = BankBench(dut, 29)
+    await bench.start()
+    await bench.append_many(["append"] * 4)
+    await bench.idle(SETTLE_CYCLES)
+
+    def append():
+        bench.appends.append(("append", bench.rng.getrandbits(RECORD_W), bench.rng.getrandbits(4)))
+
+    scrub_read, scrub_writeback = await calibrate_both(bench, bench.model.free[0])
+    append_access = await calibrate_operation(bench, 0, bench.model.free[0], append)
+
+    orders = {0: set(), 1: set()}
+    for scrub_at, append_at in offsets(scrub_read, scrub_writeback, append_access):
+        entry = bench.model.free[0]
+        flip_both(bench, entry)
+        await bench.step()
+        outcome = await watched_ports(bench, (0, 1), entry, scrub_at, append_at, append)
+        if bench.handed_out[-1] != entry:
+            raise BankModelError(f"append took entry {bench.handed_out[-1]}, expected {entry}")
+        record, link_value = bench.model.contents[entry]
+        for link, (watch, result, counted) in outcome.items():
+            written = encode(link_value, LINK_CODE_W) if link else encode(record, DATA_CODE_W)
+            orders[link].add(judge_write(watch, result, counted, link, lambda word, written=written: word == written))
+        bench.reads.append(bench.expect_contents(entry))
+        await bench.drain(50)
+    for link in (0, 1):
+        require_orders(
+            orders[link],
+            ("before the read", "between read and write-back", "after the write-back"),
+            f"{SCRUB_PORTS[link]} append",
+        )
+    check_meetings(dut, "append")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def both_scrubs_meet_splice(dut):
+    bench = BankBench(dut, 30)
+    await bench.start()
+    await bench.append_many([f"splice{index // 2}" for index in range(80)])
+    await bench.idle(SETTLE_CYCLES)
+    spare = iter(sorted(bench.model.lists))
+
+    def splice_next():
+        name = next(spare)
+        return name, lambda: bench.splices.append(name)
+
+    scrub_read, scrub_writeback = await calibrate_both(bench, bench.model.free[-1])
+    _, splice = splice_next()
+    splice_access = await calibrate_operation(bench, 1, bench.model.free[-1], splice)
+
+    # the splice writes the link word of the free-list tail and leaves its data word alone
+    orders = set()
+    for scrub_at, splice_at in offsets(scrub_read, scrub_writeback, splice_access):
+        name, splice = splice_next()
+        tail = bench.model.free[-1]
+        head = bench.model.lists[name][0]
+        originals = flip_both(bench, tail)
+        await bench.step()
+        outcome = await watched_ports(bench, (0, 1), tail, scrub_at, splice_at, splice)
+
+        def spliced(word, head=head):
+            kind, data = classify(word, LINK_CODE_W)
+            return kind == "clean" and unpack_link(data)[0] == head
+
+        orders.add(judge_write(*outcome[1], 1, spliced))
+        watch, result, counted = outcome[0]
+        where = f"data word {tail}, accesses {watch.events}, scrub {result}"
+        check_writeback_alone(where, watch, result, counted, 0, originals[0])
+        bench.reads.append(Expect(tail, next_entry=head))
+        await bench.drain(50)
+    require_orders(orders, ("before the read", "between read and write-back", "after the write-back"), "splice")
+    check_meetings(dut, "splice")
+    await bench.take_everything("splice_walk")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def both_scrubs_meet_release(dut):
+    bench = BankBench(dut, 31)
+    await bench.start()
+    await bench.append_many([f"release{index // 3}" for index in range(90)])
+    await bench.idle(SETTLE_CYCLES)
+    names = iter(sorted(bench.model.lists))
+
+    scrub_read, scrub_writeback = await calibrate_both(bench, bench.model.lists[next(names)][0])
+    name = next(names)
+    splice_access = await calibrate_operation(bench, 1, bench.model.free[-1], lambda: bench.splices.append(name))
+
+    # a splice moves the list without writing its words, so both write-backs go ahead
+    for position in (0, -1):
+        for scrub_at, splice_at in offsets(scrub_read, scrub_writeback, splice_access):
+            name = next(names)
+            entry = bench.model.lists[name][position]
+            originals = flip_both(bench, entry)
+            await bench.step()
+            outcome = await watched_ports(
+                bench, (0, 1), entry, scrub_at, splice_at, lambda name=name: bench.splices.append(name)
+            )
+            for link, (watch, result, counted) in outcome.items():
+                where = f"{SCRUB_PORTS[link]} word {entry}, accesses {watch.events}, scrub {result}"
+                check_writeback_alone(where, watch, result, counted, link, originals[link])
+    check_meetings(dut, "release")
+    await bench.take_everything("release_walk")

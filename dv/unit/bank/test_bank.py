@@ -22,6 +22,10 @@ TESTS = [
     "scrub_meets_sweep",
     "scrub_double_error",
     "prefetched_link_double_error",
+    "both_scrubs_meet_read",
+    "both_scrubs_meet_append",
+    "both_scrubs_meet_splice",
+    "both_scrubs_meet_release",
 ]
 
 

@@ -28,14 +28,20 @@ module khb_scrubber_unit
     output logic [$bits(slot_t)-1:0] index_write_data,
 
     // bank scrub ports
-    output logic [NUM_BANKS-1:0] scrub_valid,
-    input logic [NUM_BANKS-1:0] scrub_ready,
-    output logic [NUM_BANKS-1:0] scrub_link,
-    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] scrub_entry,
-    input logic [NUM_BANKS-1:0] scrub_done,
-    input logic [NUM_BANKS-1:0] scrub_corrected,
-    input logic [NUM_BANKS-1:0] scrub_uncorrectable,
-    input logic [NUM_BANKS-1:0] scrub_written,
+    output logic [NUM_BANKS-1:0] scrub_data_valid,
+    input logic [NUM_BANKS-1:0] scrub_data_ready,
+    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] scrub_data_entry,
+    input logic [NUM_BANKS-1:0] scrub_data_done,
+    input logic [NUM_BANKS-1:0] scrub_data_corrected,
+    input logic [NUM_BANKS-1:0] scrub_data_uncorrectable,
+    input logic [NUM_BANKS-1:0] scrub_data_written,
+    output logic [NUM_BANKS-1:0] scrub_link_valid,
+    input logic [NUM_BANKS-1:0] scrub_link_ready,
+    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] scrub_link_entry,
+    input logic [NUM_BANKS-1:0] scrub_link_done,
+    input logic [NUM_BANKS-1:0] scrub_link_corrected,
+    input logic [NUM_BANKS-1:0] scrub_link_uncorrectable,
+    input logic [NUM_BANKS-1:0] scrub_link_written,
     output logic [NUM_BANKS-1:0] scrub_rebuild,
     output logic [NUM_BANKS-1:0] scrub_quarantine,
     input logic [NUM_BANKS-1:0] quarantined,
@@ -92,14 +98,20 @@ module khb_scrubber_unit
 
   // banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    assign scrub_valid[bank] = bank_bus[bank].scrub_valid;
-    assign bank_bus[bank].scrub_ready = scrub_ready[bank];
-    assign scrub_link[bank] = bank_bus[bank].scrub_link;
-    assign scrub_entry[bank] = bank_bus[bank].scrub_entry;
-    assign bank_bus[bank].scrub_done = scrub_done[bank];
-    assign bank_bus[bank].scrub_corrected = scrub_corrected[bank];
-    assign bank_bus[bank].scrub_uncorrectable = scrub_uncorrectable[bank];
-    assign bank_bus[bank].scrub_written = scrub_written[bank];
+    assign scrub_data_valid[bank] = bank_bus[bank].scrub_data_valid;
+    assign bank_bus[bank].scrub_data_ready = scrub_data_ready[bank];
+    assign scrub_data_entry[bank] = bank_bus[bank].scrub_data_entry;
+    assign bank_bus[bank].scrub_data_done = scrub_data_done[bank];
+    assign bank_bus[bank].scrub_data_corrected = scrub_data_corrected[bank];
+    assign bank_bus[bank].scrub_data_uncorrectable = scrub_data_uncorrectable[bank];
+    assign bank_bus[bank].scrub_data_written = scrub_data_written[bank];
+    assign scrub_link_valid[bank] = bank_bus[bank].scrub_link_valid;
+    assign bank_bus[bank].scrub_link_ready = scrub_link_ready[bank];
+    assign scrub_link_entry[bank] = bank_bus[bank].scrub_link_entry;
+    assign bank_bus[bank].scrub_link_done = scrub_link_done[bank];
+    assign bank_bus[bank].scrub_link_corrected = scrub_link_corrected[bank];
+    assign bank_bus[bank].scrub_link_uncorrectable = scrub_link_uncorrectable[bank];
+    assign bank_bus[bank].scrub_link_written = scrub_link_written[bank];
     assign scrub_rebuild[bank] = bank_bus[bank].scrub_rebuild;
     assign scrub_quarantine[bank] = bank_bus[bank].scrub_quarantine;
     assign bank_bus[bank].quarantined = quarantined[bank];

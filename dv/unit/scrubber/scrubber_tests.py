@@ -47,6 +47,10 @@ AUDIT_INPUTS = (
 )
 
 
+# scrub ports of a bank by their link flag
+SCRUB_PORTS = ("data", "link")
+
+
 def bit(value, index):
     return (value >> index) & 1
 
@@ -120,9 +124,11 @@ class ScrubberBench:
             getattr(dut, name).value = 0
         dut.prefetch_count.value = sum(2 << (2 * bank) for bank in range(BANKS))
         for name in ("index_read_grant", "index_read_valid", "index_read_data", "index_read_uncorrectable",
-                     "index_read_corrected", "scrub_ready", "scrub_done", "scrub_corrected",
-                     "scrub_uncorrectable", "scrub_written", "quarantined", "sweeping"):
+                     "index_read_corrected", "quarantined", "sweeping"):
             getattr(dut, name).value = 0
+        for port_name in SCRUB_PORTS:
+            for name in ("ready", "done", "corrected", "uncorrectable", "written"):
+                getattr(dut, f"scrub_{port_name}_{name}").value = 0
         dut.free_count.value = sum(NEUTRAL_FREE << (11 * bank) for bank in range(BANKS))
         self.timebase = Timebase(self.timebase.latency, self.timebase.steady)
         self.drive_timebase()
@@ -159,8 +165,9 @@ class ScrubberBench:
         self.ready = self.cycle >= self.ready_at
         dut.ready.value = int(self.ready)
 
-        # bank results and state
-        done = corrected = uncorrectable = written = quarantined = sweeping = 0
+        # bank results and state, per scrub port
+        done, corrected, uncorrectable, written = ([0, 0] for _ in range(4))
+        quarantined = sweeping = 0
         for port in self.banks:
             if port.raise_quarantine:
                 port.raise_quarantine = False
@@ -172,19 +179,20 @@ class ScrubberBench:
                     port.noted = None
             while port.pending and port.pending[0][0] < self.cycle:
                 raise ScrubError(f"bank {port.bank}: result missed")
-            if port.pending and port.pending[0][0] == self.cycle:
+            while port.pending and port.pending[0][0] == self.cycle:
                 _, link, entry = port.pending.popleft()
                 kind = port.errors.pop((link, entry), None)
-                done |= 1 << port.bank
-                corrected |= int(kind == "single") << port.bank
-                uncorrectable |= int(kind == "double") << port.bank
-                written |= int(kind == "single") << port.bank
+                done[link] |= 1 << port.bank
+                corrected[link] |= int(kind == "single") << port.bank
+                uncorrectable[link] |= int(kind == "double") << port.bank
+                written[link] |= int(kind == "single") << port.bank
             quarantined |= int(port.quarantined) << port.bank
             sweeping |= int(port.sweep_left > 0) << port.bank
-        dut.scrub_done.value = done
-        dut.scrub_corrected.value = corrected
-        dut.scrub_uncorrectable.value = uncorrectable
-        dut.scrub_written.value = written
+        for link, port_name in enumerate(SCRUB_PORTS):
+            getattr(dut, f"scrub_{port_name}_done").value = done[link]
+            getattr(dut, f"scrub_{port_name}_corrected").value = corrected[link]
+            getattr(dut, f"scrub_{port_name}_uncorrectable").value = uncorrectable[link]
+            getattr(dut, f"scrub_{port_name}_written").value = written[link]
         dut.quarantined.value = quarantined
         dut.sweeping.value = sweeping
         dut.prefetch_count.value = sum((0 if port.quarantined else 2) << (2 * port.bank) for port in self.banks)
@@ -202,14 +210,15 @@ class ScrubberBench:
 
         # grants follow the requests of this cycle
         await Timer(1, unit="ns")
-        ready_mask = 0
+        ready_mask = [0, 0]
         for port in self.banks:
             port.offer()
-            if self.signal("scrub_valid") >> port.bank & 1:
-                link = bit(self.signal("scrub_link"), port.bank)
-                if port.granted[link] and not port.sweep_left and self.ready:
-                    ready_mask |= 1 << port.bank
-        dut.scrub_ready.value = ready_mask
+            for link, port_name in enumerate(SCRUB_PORTS):
+                if bit(self.signal(f"scrub_{port_name}_valid"), port.bank):
+                    if port.granted[link] and not port.sweep_left and self.ready:
+                        ready_mask[link] |= 1 << port.bank
+        for link, port_name in enumerate(SCRUB_PORTS):
+            getattr(dut, f"scrub_{port_name}_ready").value = ready_mask[link]
         index_grant = int(self.ready and self.signal("index_read_request") and self.rng.random() < index.idle)
         dut.index_read_grant.value = index_grant
 
@@ -218,22 +227,21 @@ class ScrubberBench:
 
     def sample(self, ready_mask, index_grant):
         dut = self.dut
-        valid = self.signal("scrub_valid")
-        links = self.signal("scrub_link")
-        entries = int(dut.scrub_entry.value)
+        valid = [self.signal(f"scrub_{port_name}_valid") for port_name in SCRUB_PORTS]
+        entries = [int(getattr(dut, f"scrub_{port_name}_entry").value) for port_name in SCRUB_PORTS]
         rebuild = self.signal("scrub_rebuild")
         quarantine = self.signal("scrub_quarantine")
         if not self.ready and (rebuild or quarantine or self.signal("index_write_request")):
             raise ScrubError(f"cycle {self.cycle}: rebuild, quarantine or index write while ready is low")
 
         for port in self.banks:
-            if bit(valid, port.bank) and bit(ready_mask, port.bank):
-                link = bit(links, port.bank)
-                entry = (entries >> (10 * port.bank)) & (DEPTH - 1)
-                walker = port.link if link else port.data
-                self.check_rate(walker, self.cycle)
-                walker.step(self.cycle, entry)
-                port.pending.append((self.cycle + BANK_DONE, link, entry))
+            for link in (0, 1):
+                if bit(valid[link], port.bank) and bit(ready_mask[link], port.bank):
+                    entry = (entries[link] >> (10 * port.bank)) & (DEPTH - 1)
+                    walker = port.link if link else port.data
+                    self.check_rate(walker, self.cycle)
+                    walker.step(self.cycle, entry)
+                    port.pending.append((self.cycle + BANK_DONE, link, entry))
             if bit(quarantine, port.bank):
                 port.quarantine_requests.append(self.cycle)
                 port.raise_quarantine = True
@@ -341,15 +349,17 @@ def design_passes(dut):
 async def walk_every_entry(dut):
     bench = ScrubberBench(dut, 31)
     await bench.start()
-    await bench.run(2 * 2 * DEPTH + 400)
+    await bench.run(2 * DEPTH + 400)
     check_passes(all_walkers(bench), 2)
     check_no_quarantine(bench)
 
-    # an idle bank alternates its two walkers, so each pass takes 2 x 1,024 cycles
+    # an idle bank serves both walkers in every cycle, so each pass takes 1,024 cycles
     for port in bench.banks:
         for walker in (port.data, port.link):
-            if walker.steps[2 * DEPTH - 1] - walker.steps[0] > 2 * 2 * DEPTH:
+            if walker.steps[2 * DEPTH - 1] - walker.steps[0] > 2 * DEPTH:
                 raise ScrubError(f"{walker.name}: two passes took {walker.steps[2 * DEPTH - 1] - walker.steps[0]} cycles")
+        if port.data.steps[: 2 * DEPTH] != port.link.steps[: 2 * DEPTH]:
+            raise ScrubError(f"bank {port.bank}: data and link walkers not stepped in the same cycles")
 
     # the pass counters of the design count the same passes
     await bench.step()
