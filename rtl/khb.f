@@ -20,6 +20,7 @@ rtl/admission/khb_admission.sv
 rtl/admission/khb_admission_usage.sv
 rtl/index/khb_crossing_index.sv
 rtl/bank/khb_bank_scrub.sv
+rtl/bank/khb_bank_free_list.sv
 rtl/bank/khb_bank.sv
 rtl/release/khb_release.sv
 rtl/scrubber/khb_scrub_audit.sv

@@ -22,7 +22,6 @@ module khb_bank
   localparam int APPEND_DEPTH = 2;
   localparam int ADDRESS_W = $clog2(DEPTH);
   localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(DEPTH - 1);
-  localparam logic [FREE_COUNT_W-1:0] FULL_COUNT = FREE_COUNT_W'(DEPTH);
 
   // client requests
   logic append_valid;
@@ -62,20 +61,9 @@ module khb_bank
 
   // free list
   logic [ENTRY_W-1:0] free_head;
-  logic [ENTRY_W-1:0] free_head_next;
-  logic free_head_load;
-  logic free_head_corrected;
-  logic free_head_uncorrectable;
   logic [ENTRY_W-1:0] free_tail;
-  logic [ENTRY_W-1:0] free_tail_next;
-  logic free_tail_load;
-  logic free_tail_corrected;
-  logic free_tail_uncorrectable;
   logic [FREE_COUNT_W-1:0] free_count;
-  logic [FREE_COUNT_W-1:0] free_count_next;
-  logic free_count_load;
-  logic free_count_corrected;
-  logic free_count_uncorrectable;
+  logic free_state_corrected;
   logic free_empty;
   logic head_pending;
   logic [ENTRY_W-1:0] popped_next;
@@ -418,111 +406,36 @@ module khb_bank
       state_corrected <= 1'b0;
       state_uncorrectable <= 1'b0;
     end else begin
-      state_corrected <= free_head_corrected || free_tail_corrected || free_count_corrected;
+      state_corrected <= free_state_corrected;
       state_uncorrectable <= state_error_found && !quarantined;
     end
   end
 
-  // free list registers
-  always_comb begin
-    free_head_load = 1'b0;
-    free_head_next = '0;
-    if (sweep_last || quarantined) begin
-      free_head_load = 1'b1;
-    end else if (splice_to_empty) begin
-      free_head_load = 1'b1;
-      free_head_next = splice_list.head;
-    end else if (link2_pop && !link2_uncorrectable) begin
-      free_head_load = 1'b1;
-      free_head_next = link2_link.next;
-      if (splice_link_write && free_tail == link2_entry) begin
-        free_head_next = splice_list.head;
-      end
-    end
-  end
-
-  always_comb begin
-    free_tail_load = 1'b0;
-    free_tail_next = '0;
-    if (sweep_last) begin
-      free_tail_load = 1'b1;
-      free_tail_next = LAST_ENTRY;
-    end else if (quarantined) begin
-      free_tail_load = 1'b1;
-    end else if (splice_grant) begin
-      free_tail_load = 1'b1;
-      free_tail_next = splice_list.tail;
-    end
-  end
-
-  always_comb begin
-    free_count_load = 1'b0;
-    free_count_next = '0;
-    if (sweep_last) begin
-      free_count_load = 1'b1;
-      free_count_next = FULL_COUNT;
-    end else if (quarantined) begin
-      free_count_load = 1'b1;
-    end else if (splice_grant) begin
-      free_count_load = 1'b1;
-      free_count_next = free_count + FREE_COUNT_W'(splice_list.count);
-    end else if (pop_grant) begin
-      free_count_load = 1'b1;
-      free_count_next = free_count - 1'b1;
-    end
-  end
-
-  khb_coded_reg #(
-      .WIDTH(ENTRY_W),
-      .RESET_VALUE('0)
-  ) u_free_head (
+  // coded free list
+  khb_bank_free_list #(
+      .DEPTH(DEPTH)
+  ) u_free_list (
       .clk(clk),
       .rst_n(rst_n),
-      .load(free_head_load),
-      .next(free_head_next),
-      .value(free_head),
-      .corrected(free_head_corrected),
-      .uncorrectable(free_head_uncorrectable)
+      .sweep_last(sweep_last),
+      .rebuild_start(rebuild_start),
+      .quarantined(quarantined),
+      .splice_grant(splice_grant),
+      .splice_to_empty(splice_to_empty),
+      .splice_link_write(splice_link_write),
+      .splice_list(splice_list),
+      .pop_grant(pop_grant),
+      .link2_pop(link2_pop),
+      .link2_uncorrectable(link2_uncorrectable),
+      .link2_next(link2_link.next),
+      .link2_entry(link2_entry),
+      .free_head(free_head),
+      .free_tail(free_tail),
+      .free_count(free_count),
+      .head_pending(head_pending),
+      .state_corrected(free_state_corrected),
+      .state_uncorrectable(state_error_found)
   );
-
-  khb_coded_reg #(
-      .WIDTH(ENTRY_W),
-      .RESET_VALUE('0)
-  ) u_free_tail (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(free_tail_load),
-      .next(free_tail_next),
-      .value(free_tail),
-      .corrected(free_tail_corrected),
-      .uncorrectable(free_tail_uncorrectable)
-  );
-
-  khb_coded_reg #(
-      .WIDTH(FREE_COUNT_W),
-      .RESET_VALUE('0)
-  ) u_free_count (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(free_count_load),
-      .next(free_count_next),
-      .value(free_count),
-      .corrected(free_count_corrected),
-      .uncorrectable(free_count_uncorrectable)
-  );
-
-  // head known again once the popped link word is back
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_pending <= 1'b0;
-    end else if (sweep_last || rebuild_start || splice_to_empty) begin
-      head_pending <= 1'b0;
-    end else if (pop_grant) begin
-      head_pending <= 1'b1;
-    end else if (link2_pop || quarantined) begin
-      head_pending <= 1'b0;
-    end
-  end
 
   // prefetch of free entries
   assign prefetch_take = append_valid && prefetch_fill != '0;
@@ -638,8 +551,6 @@ module khb_bank
   end
 
   assign link_error_found = link2_valid && link2_uncorrectable && !link2_prefetched;
-  assign state_error_found = free_head_uncorrectable || free_tail_uncorrectable ||
-      free_count_uncorrectable;
   assign quarantine_set = !sweeping &&
       (link_error_found || state_error_found || quarantine_request);
 
