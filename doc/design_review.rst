@@ -260,8 +260,14 @@ known-issues list of the README.
        pass takes about twice as long as the plan assumed and the expected
        number of coincidences per run rises from 0.25 to 0.45.
      - minor
-     - None yet. The upset target is met with the longer passes.
-     - ``top_upset_target::upset_target`` reports the pass times
+     - Each walker has its own scrub port and write-back queue on the bank,
+       and an idle bank serves both in the same cycle. The passes take about
+       1,200 (data) and 1,600 (link) cycles under the loss traffic, and the
+       expected number is 0.25 per run.
+     - ``dv/unit/bank::both_scrubs_meet_read``, ``both_scrubs_meet_append``,
+       ``both_scrubs_meet_splice``, ``both_scrubs_meet_release``,
+       ``dv/unit/scrubber::walk_every_entry`` and
+       ``top_upset_target::upset_target``, which reports the pass times
    * - S-7
      - With three banks out of service, six records below the reserve in one
        crossing can outrun the prefetch of the last bank.

@@ -849,16 +849,17 @@ words as well, so a run sees fewer such words on average.
 ========================= ============ ================
 walker                    words        mean pass time
 ========================= ============ ================
-data, each bank           1,024        2,490 cycles
-link, each bank           1,024        3,478 cycles
+data, each bank           1,024        1,176 cycles
+link, each bank           1,024        1,584 cycles
 index                     512 slots    1,404 cycles
 ========================= ============ ================
 
 The pass times above were measured under the loss traffic at SCRUB_INTERVAL 0
-(``make test``, case ``upset_target``). They give E = 0.45 per 20,000-crossing
-run. The data and link walkers of a bank share one scrub request, which is why
-their passes take about twice the 1,024 steps divided by the free fraction of
-their port.
+(``make test``, case ``upset_target``). They give E = 0.25 per 20,000-crossing
+run. Each walker has its own port, so its pass takes about the 1,024 steps
+divided by the fraction of cycles that the traffic leaves free on that port.
+The link port is busier than the data port because pops and splices use it
+as well.
 
 Lite build
 ~~~~~~~~~~
