@@ -568,10 +568,17 @@ error in a free entry also quarantines its bank. A quarantine takes effect in
 the cycle after its cause. An append reserved before that is still written.
 
 Each bank pops up to two free entries ahead of its appends. These are its
-prefetched entries, and appends use them in the order they were popped. The
-relink sweep links the entries in address order with entry 0 at the head, so
-after a sweep the prefetch holds entries 0 and 1, and the entries of a bank
-are handed out in address order until its first splice. An entry is
+prefetched entries. An append always takes the oldest prefetched entry,
+whichever record reserved an entry of the bank, because a reservation counts
+entries and names none. The relink sweep links all 1,024 entries into the
+free list in address order with entry 0 at the head and leaves the prefetch
+empty. The bank is in service from the cycle after its last sweep write,
+cycle x. It pops entry 0 in cycle x and entry 1 in cycle x+2, each a cycle
+later for every cycle in which a splice, an append or a read of the bank
+takes the link port, so entry 0 can be reserved from cycle x+1 and entry 1
+from cycle x+3. After reset both are prefetched before admission takes its
+first record. The entries of a bank are therefore handed out in address order
+until its first splice. An entry is
 prefetched from the cycle after its pop is granted until the cycle in which
 its append writes the link word. Nothing reads the link word of a prefetched
 entry, because its next pointer has been taken by the pop and the append
