@@ -248,15 +248,26 @@ known-issues list of the README.
      - A double error in the link word of an entry already in the prefetch
        quarantines the bank, although the word is never read again.
      - minor
-     - None yet.
-     - Not run
+     - A link scrub of an entry that is prefetched or waits for its append
+       is counted and quarantines nothing, because the append rewrites the
+       word. The same error in a free entry or a listed entry still
+       quarantines the bank.
+     - ``dv/unit/bank::prefetched_link_double_error`` (prefetched entry
+       scrubbed before and after its append, listed entry, free entry) and
+       ``top_upsets::prefetched_link_double_error``
    * - S-6
      - The data and link walkers of a bank share one scrub request, so each
        pass takes about twice as long as the plan assumed and the expected
        number of coincidences per run rises from 0.25 to 0.45.
      - minor
-     - None yet. The upset target is met with the longer passes.
-     - ``top_upset_target::upset_target`` reports the pass times
+     - Each walker has its own scrub port and write-back queue on the bank,
+       and an idle bank serves both in the same cycle. The passes take about
+       1,200 (data) and 1,600 (link) cycles under the loss traffic, and the
+       expected number is 0.25 per run.
+     - ``dv/unit/bank::both_scrubs_meet_read``, ``both_scrubs_meet_append``,
+       ``both_scrubs_meet_splice``, ``both_scrubs_meet_release``,
+       ``dv/unit/scrubber::walk_every_entry`` and
+       ``top_upset_target::upset_target``, which reports the pass times
    * - S-7
      - With three banks out of service, six records below the reserve in one
        crossing can outrun the prefetch of the last bank.

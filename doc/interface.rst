@@ -545,7 +545,7 @@ trigger not ready, queue full or second         TRIGGERS_LOST, trigger_lost flag
 single-bit error in any protected word          corrected in the output, CORRECTED[i] once for every read of the word, scrub reads included. A walker has the word rewritten.
 uncorrectable data word                         record sent with its flag, summary flag, UNCORRECTABLE[b], no quarantine. A scrub read counts it and keeps the stored bits.
 uncorrectable link word (any read or pop)       record not sent, walk of that bank stops, truncation bits for the records not copied, summary flag, bank quarantined, UNCORRECTABLE[4+b]
-uncorrectable link word found by a scrub read   bank quarantined, UNCORRECTABLE[4+b], stored bits kept
+uncorrectable link word found by a scrub read   bank quarantined unless the entry is prefetched, UNCORRECTABLE[4+b], stored bits kept
 scrubbed slot codeword uncorrectable, in use    not rewritten, UNCORRECTABLE[8], bank b quarantined for a list codeword of bank b
 scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as zero, UNCORRECTABLE[8], no quarantine
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
@@ -566,6 +566,27 @@ every read until an append, a splice, the relink sweep or a scrub write-back
 rewrites it. A free-list pop reads the link word of the free entry, so a double
 error in a free entry also quarantines its bank. A quarantine takes effect in
 the cycle after its cause. An append reserved before that is still written.
+
+Each bank pops up to two free entries ahead of its appends. These are its
+prefetched entries. An append always takes the oldest prefetched entry,
+whichever record reserved an entry of the bank, because a reservation counts
+entries and names none. The relink sweep links all 1,024 entries into the
+free list in address order with entry 0 at the head and leaves the prefetch
+empty. The bank is in service from the cycle after its last sweep write,
+cycle x. It pops entry 0 in cycle x and entry 1 in cycle x+2, each a cycle
+later for every cycle in which a splice, an append or a read of the bank
+takes the link port, so entry 0 can be reserved from cycle x+1 and entry 1
+from cycle x+3. After reset both are prefetched before admission takes its
+first record. The entries of a bank are therefore handed out in address order
+until its first splice. An entry is
+prefetched from the cycle after its pop is granted until the cycle in which
+its append writes the link word. Nothing reads the link word of a prefetched
+entry, because its next pointer has been taken by the pop and the append
+rewrites the whole word. A link walker read that is granted while the entry
+is prefetched and finds the word uncorrectable is therefore counted in
+UNCORRECTABLE[4+b] and keeps the stored bits, but quarantines no bank. The
+same double error in an entry on the free list or in a list of the index
+quarantines the bank.
 
 A read-modify-write of a protected word never re-encodes a word that decoded
 as uncorrectable. The stored bits are kept and the error action of that word is
@@ -592,6 +613,7 @@ scrub write-back and splice onto the word         the write-back is dropped and 
 scrub write-back and relink sweep of the word     the write-back is dropped and the swept word stays
 scrub correction and read of one word             both reads are decoded and counted, the read's output is corrected, and the write-back goes ahead
 scrub correction and release of the word's list   the write-back goes ahead, because a splice moves the list onto the free list without changing its words
+data and link scrub of one entry                  served in the same cycle when both ports are free, and each port applies the rules above to its own word
 index write-back and another write of the slot    codewords written after the scrub read keep the newer value, and only the others are written back
 scrub and any other request on one port           the other request is served and the scrub waits
 second fault in a bank waiting for its rebuild    the bank is rebuilt once, after the crossing noted at the first fault is released
@@ -633,19 +655,20 @@ start when ``ready`` rises and start again at address 0 after every reset. The
 index walker does not start a pass at slot 0 while the accounting audit holds
 it back.
 
-A bank accepts a scrub only in a cycle that release, append, read, free-list
-prefetch, the relink sweep and a pending scrub write-back leave free on that
-port. The data and link walkers of one bank share the bank's scrub request.
-When both are due, the request alternates between them every cycle, so that
-neither waits for the other while the bank is idle. The index serves the
-scrubber only in a cycle that admission, release and the crossing reader leave
-unused, as described under Usage return.
+The data and link walkers of a bank each have their own scrub port on the
+bank and never wait for each other. A bank accepts a data scrub in a cycle
+that append, read, the relink sweep and a pending data write-back leave free
+on the data port. It accepts a link scrub in a cycle that release, append,
+read, free-list prefetch, the relink sweep and a pending link write-back leave
+free on the link port. An idle bank therefore serves both walkers in the same
+cycle. The index serves the scrubber only in a cycle that admission, release
+and the crossing reader leave unused, as described under Usage return.
 
 A pass of N steps ends within N × max(1, SCRUB_INTERVAL) cycles in which the
 walker was not refused, with N from the table above. A cycle in which the walker
 is due but not served, or held back at slot 0, does not count. On an idle bank
-both walkers are due in every cycle at interval 0, so each of their passes
-takes 2,048 cycles.
+at interval 0 both walkers take a step in every cycle, so each of their passes
+takes 1,024 cycles.
 
 Write-back
 ~~~~~~~~~~
@@ -654,9 +677,12 @@ A scrub read is decoded like any other read of the word. A bank word with a
 single error is written back corrected, through the port of the word, in the
 first cycle that the port is free. The write-back is dropped when the word has
 been written after the scrub read, by an append, a splice onto the free-list
-tail or the relink sweep. On the bank interface (``khb_bank_if``),
-``scrub_written`` is valid only with ``scrub_done`` and is asserted exactly
-when the write-back of that result was dropped for this reason.
+tail or the relink sweep. The two ports of a bank follow this rule each on
+their own, so a data and a link scrub of one entry can be in flight together.
+On the bank interface (``khb_bank_if``), ``scrub_data_written`` is valid only
+with ``scrub_data_done`` and is asserted exactly when the write-back of that
+result was dropped for this reason, and ``scrub_link_written`` likewise with
+``scrub_link_done``.
 
 The index presents the slot two cycles after the grant, with every write up to
 that cycle merged in. Exactly three cycles after the grant the scrubber writes
@@ -694,7 +720,7 @@ A bank is quarantined by any of these faults:
 ========================================= ==========================================
 fault                                     found by
 ========================================= ==========================================
-uncorrectable link word                   crossing reader, free-list pop or link walker
+uncorrectable link word                   crossing reader, free-list pop, or link walker on an entry that is not prefetched
 uncorrectable list codeword of the bank   admission, release, crossing reader, or index walker in a slot that holds a crossing
 uncorrectable free-list register          the bank itself
 free count that differs from the lists    accounting audit
@@ -830,16 +856,17 @@ words as well, so a run sees fewer such words on average.
 ========================= ============ ================
 walker                    words        mean pass time
 ========================= ============ ================
-data, each bank           1,024        2,490 cycles
-link, each bank           1,024        3,478 cycles
+data, each bank           1,024        1,176 cycles
+link, each bank           1,024        1,584 cycles
 index                     512 slots    1,404 cycles
 ========================= ============ ================
 
 The pass times above were measured under the loss traffic at SCRUB_INTERVAL 0
-(``make test``, case ``upset_target``). They give E = 0.45 per 20,000-crossing
-run. The data and link walkers of a bank share one scrub request, which is why
-their passes take about twice the 1,024 steps divided by the free fraction of
-their port.
+(``make test``, case ``upset_target``). They give E = 0.25 per 20,000-crossing
+run. Each walker has its own port, so its pass takes about the 1,024 steps
+divided by the fraction of cycles that the traffic leaves free on that port.
+The link port is busier than the data port because pops and splices use it
+as well.
 
 Lite build
 ~~~~~~~~~~

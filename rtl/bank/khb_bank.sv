@@ -20,10 +20,8 @@ module khb_bank
   localparam int PREFETCH_DEPTH = 2;
   localparam int PREFETCH_FILL_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int APPEND_DEPTH = 2;
-  localparam int SCRUB_DEPTH = 2;
   localparam int ADDRESS_W = $clog2(DEPTH);
   localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(DEPTH - 1);
-  localparam logic [FREE_COUNT_W-1:0] FULL_COUNT = FREE_COUNT_W'(DEPTH);
 
   // client requests
   logic append_valid;
@@ -33,9 +31,10 @@ module khb_bank
   logic [ENTRY_W-1:0] read_entry;
   logic splice_valid;
   list_t splice_list;
-  logic scrub_valid;
-  logic scrub_link;
-  logic [ENTRY_W-1:0] scrub_entry;
+  logic scrub_data_valid;
+  logic [ENTRY_W-1:0] scrub_data_entry;
+  logic scrub_link_valid;
+  logic [ENTRY_W-1:0] scrub_link_entry;
   logic quarantine_request;
   logic rebuild_request;
 
@@ -46,9 +45,10 @@ module khb_bank
   assign read_entry = bank_bus.read_entry;
   assign splice_valid = bank_bus.splice_valid;
   assign splice_list = bank_bus.splice_list;
-  assign scrub_valid = bank_bus.scrub_valid;
-  assign scrub_link = bank_bus.scrub_link;
-  assign scrub_entry = bank_bus.scrub_entry;
+  assign scrub_data_valid = bank_bus.scrub_data_valid;
+  assign scrub_data_entry = bank_bus.scrub_data_entry;
+  assign scrub_link_valid = bank_bus.scrub_link_valid;
+  assign scrub_link_entry = bank_bus.scrub_link_entry;
   assign quarantine_request = bank_bus.admission_quarantine || bank_bus.release_quarantine ||
       bank_bus.reader_quarantine || bank_bus.scrub_quarantine;
   assign rebuild_request = bank_bus.scrub_rebuild;
@@ -61,20 +61,9 @@ module khb_bank
 
   // free list
   logic [ENTRY_W-1:0] free_head;
-  logic [ENTRY_W-1:0] free_head_next;
-  logic free_head_load;
-  logic free_head_corrected;
-  logic free_head_uncorrectable;
   logic [ENTRY_W-1:0] free_tail;
-  logic [ENTRY_W-1:0] free_tail_next;
-  logic free_tail_load;
-  logic free_tail_corrected;
-  logic free_tail_uncorrectable;
   logic [FREE_COUNT_W-1:0] free_count;
-  logic [FREE_COUNT_W-1:0] free_count_next;
-  logic free_count_load;
-  logic free_count_corrected;
-  logic free_count_uncorrectable;
+  logic free_state_corrected;
   logic free_empty;
   logic head_pending;
   logic [ENTRY_W-1:0] popped_next;
@@ -117,12 +106,18 @@ module khb_bank
   logic rebuild_start;
   logic data_port_free;
   logic link_port_free;
-  logic scrub_ready;
+  logic scrub_data_room;
+  logic scrub_data_ready;
   logic scrub_data_grant;
+  logic scrub_link_room;
+  logic scrub_link_ready;
   logic scrub_link_grant;
-  logic writeback_request;
   logic writeback_data_grant;
+  logic [ENTRY_W-1:0] writeback_data_entry;
+  record_t writeback_data_value;
   logic writeback_link_grant;
+  logic [ENTRY_W-1:0] writeback_link_entry;
+  link_t writeback_link_value;
 
   // memory ports
   logic data_enable;
@@ -146,6 +141,7 @@ module khb_bank
   logic link1_read;
   logic link1_pop;
   logic link1_scrub;
+  logic link1_prefetched;
   logic [ENTRY_W-1:0] link1_entry;
   record_t data_decoded;
   logic data_decode_corrected;
@@ -160,42 +156,15 @@ module khb_bank
   logic data2_corrected;
   logic data2_uncorrectable;
   logic link2_valid;
+  logic link2_prefetched;
   logic link2_pop;
   link_t link2_link;
   logic link2_corrected;
   logic link2_uncorrectable;
   logic [ENTRY_W-1:0] link2_entry;
 
-  // scrub pipeline and write-back queue
-  logic scrub1_valid;
-  logic scrub1_link;
-  logic [ENTRY_W-1:0] scrub1_entry;
-  logic scrub1_hit;
-  logic scrub2_valid;
-  logic scrub2_link;
-  logic [ENTRY_W-1:0] scrub2_entry;
-  logic scrub2_written;
-  logic scrub2_hit;
-  logic scrub2_corrected;
-  logic scrub2_uncorrectable;
-  logic [RECORD_W-1:0] scrub2_data;
-  logic scrub2_writeback;
-  logic scrub2_stays;
-  logic scrub2_done;
-  logic [SCRUB_DEPTH-1:0] scrub_queued;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_link;
-  logic [SCRUB_DEPTH-1:0][ENTRY_W-1:0] scrub_queue_entry;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_corrected;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_uncorrectable;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_written;
-  logic [SCRUB_DEPTH-1:0][RECORD_W-1:0] scrub_queue_data;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_hit;
-  logic scrub_queue_leave;
-  logic scrub_queue_slot;
-  logic scrub_room;
-  logic [2:0] scrub_in_flight;
-
   // quarantine
+  logic scrub_prefetched;
   logic link_error_found;
   logic state_error_found;
   logic quarantine_set;
@@ -237,20 +206,11 @@ module khb_bank
   assign link_port_free = !splice_grant && !append_grant && !read_grant && !pop_grant &&
       !sweep_grant;
 
-  // scrub write-back ahead of new scrub reads
-  assign writeback_request = scrub_queued[0] && scrub_queue_corrected[0] &&
-      !scrub_queue_uncorrectable[0] && !scrub_queue_written[0];
-  assign writeback_data_grant = writeback_request && !scrub_queue_link[0] && data_port_free;
-  assign writeback_link_grant = writeback_request && scrub_queue_link[0] && link_port_free;
-
-  assign scrub_in_flight = 3'(scrub1_valid) + 3'(scrub2_stays) + 3'(scrub_queued[0]) +
-      3'(scrub_queued[1]);
-  assign scrub_room = scrub_in_flight <= 3'd1;
-  assign scrub_ready = !sweeping && scrub_room &&
-      (scrub_link ? link_port_free && !writeback_link_grant :
-                    data_port_free && !writeback_data_grant);
-  assign scrub_data_grant = scrub_valid && scrub_ready && !scrub_link;
-  assign scrub_link_grant = scrub_valid && scrub_ready && scrub_link;
+  // each port serves its own walker, after any write-back of its scrub pipeline
+  assign scrub_data_ready = !sweeping && scrub_data_room && data_port_free && !writeback_data_grant;
+  assign scrub_data_grant = scrub_data_valid && scrub_data_ready;
+  assign scrub_link_ready = !sweeping && scrub_link_room && link_port_free && !writeback_link_grant;
+  assign scrub_link_grant = scrub_link_valid && scrub_link_ready;
 
   // data port
   assign data_enable = append_grant || read_grant || sweep_grant || writeback_data_grant ||
@@ -264,8 +224,8 @@ module khb_bank
       data_write_address = append_entries[0];
       data_write_value   = append_records[0];
     end else if (writeback_data_grant) begin
-      data_write_address = scrub_queue_entry[0];
-      data_write_value   = scrub_queue_data[0];
+      data_write_address = writeback_data_entry;
+      data_write_value   = writeback_data_value;
     end
   end
 
@@ -274,7 +234,7 @@ module khb_bank
     if (read_grant) begin
       data_address = read_entry;
     end else if (scrub_data_grant) begin
-      data_address = scrub_entry;
+      data_address = scrub_data_entry;
     end
   end
 
@@ -313,8 +273,8 @@ module khb_bank
       link_write_address = append_entries[0];
       link_write_value   = append_links[0];
     end else if (writeback_link_grant) begin
-      link_write_address = scrub_queue_entry[0];
-      link_write_value   = scrub_queue_data[0][LINK_W-1:0];
+      link_write_address = writeback_link_entry;
+      link_write_value   = writeback_link_value;
     end
   end
 
@@ -325,7 +285,7 @@ module khb_bank
     end else if (pop_grant) begin
       link_address = pop_entry;
     end else if (scrub_link_grant) begin
-      link_address = scrub_entry;
+      link_address = scrub_link_entry;
     end
   end
 
@@ -351,17 +311,19 @@ module khb_bank
   // stage one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data1_read  <= 1'b0;
+      data1_read <= 1'b0;
       data1_scrub <= 1'b0;
-      link1_read  <= 1'b0;
-      link1_pop   <= 1'b0;
+      link1_read <= 1'b0;
+      link1_pop <= 1'b0;
       link1_scrub <= 1'b0;
+      link1_prefetched <= 1'b0;
     end else begin
-      data1_read  <= read_grant;
+      data1_read <= read_grant;
       data1_scrub <= scrub_data_grant;
-      link1_read  <= read_grant;
-      link1_pop   <= pop_grant;
+      link1_read <= read_grant;
+      link1_pop <= pop_grant;
       link1_scrub <= scrub_link_grant;
+      link1_prefetched <= scrub_link_grant && scrub_prefetched;
     end
   end
 
@@ -402,6 +364,7 @@ module khb_bank
       data2_corrected <= 1'b0;
       data2_uncorrectable <= 1'b0;
       link2_valid <= 1'b0;
+      link2_prefetched <= 1'b0;
       link2_pop <= 1'b0;
       link2_corrected <= 1'b0;
       link2_uncorrectable <= 1'b0;
@@ -410,6 +373,7 @@ module khb_bank
       data2_corrected <= (data1_read || data1_scrub) && data_decode_corrected;
       data2_uncorrectable <= (data1_read || data1_scrub) && data_decode_uncorrectable;
       link2_valid <= link1_read || link1_pop || link1_scrub;
+      link2_prefetched <= link1_prefetched;
       link2_pop <= link1_pop && !splice_to_empty && !rebuild_start;
       link2_corrected <= (link1_read || link1_pop || link1_scrub) && link_decode_corrected;
       link2_uncorrectable <= (link1_read || link1_pop || link1_scrub) && link_decode_uncorrectable;
@@ -442,111 +406,36 @@ module khb_bank
       state_corrected <= 1'b0;
       state_uncorrectable <= 1'b0;
     end else begin
-      state_corrected <= free_head_corrected || free_tail_corrected || free_count_corrected;
+      state_corrected <= free_state_corrected;
       state_uncorrectable <= state_error_found && !quarantined;
     end
   end
 
-  // free list registers
-  always_comb begin
-    free_head_load = 1'b0;
-    free_head_next = '0;
-    if (sweep_last || quarantined) begin
-      free_head_load = 1'b1;
-    end else if (splice_to_empty) begin
-      free_head_load = 1'b1;
-      free_head_next = splice_list.head;
-    end else if (link2_pop && !link2_uncorrectable) begin
-      free_head_load = 1'b1;
-      free_head_next = link2_link.next;
-      if (splice_link_write && free_tail == link2_entry) begin
-        free_head_next = splice_list.head;
-      end
-    end
-  end
-
-  always_comb begin
-    free_tail_load = 1'b0;
-    free_tail_next = '0;
-    if (sweep_last) begin
-      free_tail_load = 1'b1;
-      free_tail_next = LAST_ENTRY;
-    end else if (quarantined) begin
-      free_tail_load = 1'b1;
-    end else if (splice_grant) begin
-      free_tail_load = 1'b1;
-      free_tail_next = splice_list.tail;
-    end
-  end
-
-  always_comb begin
-    free_count_load = 1'b0;
-    free_count_next = '0;
-    if (sweep_last) begin
-      free_count_load = 1'b1;
-      free_count_next = FULL_COUNT;
-    end else if (quarantined) begin
-      free_count_load = 1'b1;
-    end else if (splice_grant) begin
-      free_count_load = 1'b1;
-      free_count_next = free_count + FREE_COUNT_W'(splice_list.count);
-    end else if (pop_grant) begin
-      free_count_load = 1'b1;
-      free_count_next = free_count - 1'b1;
-    end
-  end
-
-  khb_coded_reg #(
-      .WIDTH(ENTRY_W),
-      .RESET_VALUE('0)
-  ) u_free_head (
+  // coded free list
+  khb_bank_free_list #(
+      .DEPTH(DEPTH)
+  ) u_free_list (
       .clk(clk),
       .rst_n(rst_n),
-      .load(free_head_load),
-      .next(free_head_next),
-      .value(free_head),
-      .corrected(free_head_corrected),
-      .uncorrectable(free_head_uncorrectable)
+      .sweep_last(sweep_last),
+      .rebuild_start(rebuild_start),
+      .quarantined(quarantined),
+      .splice_grant(splice_grant),
+      .splice_to_empty(splice_to_empty),
+      .splice_link_write(splice_link_write),
+      .splice_list(splice_list),
+      .pop_grant(pop_grant),
+      .link2_pop(link2_pop),
+      .link2_uncorrectable(link2_uncorrectable),
+      .link2_next(link2_link.next),
+      .link2_entry(link2_entry),
+      .free_head(free_head),
+      .free_tail(free_tail),
+      .free_count(free_count),
+      .head_pending(head_pending),
+      .state_corrected(free_state_corrected),
+      .state_uncorrectable(state_error_found)
   );
-
-  khb_coded_reg #(
-      .WIDTH(ENTRY_W),
-      .RESET_VALUE('0)
-  ) u_free_tail (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(free_tail_load),
-      .next(free_tail_next),
-      .value(free_tail),
-      .corrected(free_tail_corrected),
-      .uncorrectable(free_tail_uncorrectable)
-  );
-
-  khb_coded_reg #(
-      .WIDTH(FREE_COUNT_W),
-      .RESET_VALUE('0)
-  ) u_free_count (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(free_count_load),
-      .next(free_count_next),
-      .value(free_count),
-      .corrected(free_count_corrected),
-      .uncorrectable(free_count_uncorrectable)
-  );
-
-  // head known again once the popped link word is back
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_pending <= 1'b0;
-    end else if (sweep_last || rebuild_start || splice_to_empty) begin
-      head_pending <= 1'b0;
-    end else if (pop_grant) begin
-      head_pending <= 1'b1;
-    end else if (link2_pop || quarantined) begin
-      head_pending <= 1'b0;
-    end
-  end
 
   // prefetch of free entries
   assign prefetch_take = append_valid && prefetch_fill != '0;
@@ -645,9 +534,23 @@ module khb_bank
   assign bank_bus.sweeping = sweeping;
 
   // quarantine
-  assign link_error_found = link2_valid && link2_uncorrectable;
-  assign state_error_found = free_head_uncorrectable || free_tail_uncorrectable ||
-      free_count_uncorrectable;
+  // A link scrub of an entry that is prefetched or waits for its append quarantines nothing,
+  // because the pop has already taken its next pointer and the append rewrites the whole word.
+  always_comb begin
+    scrub_prefetched = 1'b0;
+    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+      if (PREFETCH_FILL_W'(index) < prefetch_fill && prefetch_entries[index] == scrub_link_entry) begin
+        scrub_prefetched = 1'b1;
+      end
+    end
+    for (int index = 0; index < APPEND_DEPTH; index++) begin
+      if (append_queued[index] && append_entries[index] == scrub_link_entry) begin
+        scrub_prefetched = 1'b1;
+      end
+    end
+  end
+
+  assign link_error_found = link2_valid && link2_uncorrectable && !link2_prefetched;
   assign quarantine_set = !sweeping &&
       (link_error_found || state_error_found || quarantine_request);
 
@@ -664,108 +567,54 @@ module khb_bank
   assign bank_bus.quarantined = quarantined;
   assign bank_bus.free_count  = free_count;
 
-  // scrub stage one
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub1_valid <= 1'b0;
-    end else begin
-      scrub1_valid <= scrub_data_grant || scrub_link_grant;
-    end
-  end
+  // scrub pipelines and write-back queues, one per port
+  khb_bank_scrub #(
+      .WIDTH(RECORD_W)
+  ) u_data_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_grant(scrub_data_grant),
+      .scrub_entry(scrub_data_entry),
+      .write(data_write),
+      .write_address(data_write_address),
+      .read_corrected(data2_corrected),
+      .read_uncorrectable(data2_uncorrectable),
+      .read_data(data2_record),
+      .port_free(data_port_free),
+      .writeback_grant(writeback_data_grant),
+      .writeback_entry(writeback_data_entry),
+      .writeback_data(writeback_data_value),
+      .scrub_room(scrub_data_room),
+      .scrub_done(bank_bus.scrub_data_done),
+      .scrub_corrected(bank_bus.scrub_data_corrected),
+      .scrub_uncorrectable(bank_bus.scrub_data_uncorrectable),
+      .scrub_written(bank_bus.scrub_data_written)
+  );
 
-  always_ff @(posedge clk) begin
-    scrub1_link  <= scrub_link;
-    scrub1_entry <= scrub_entry;
-  end
+  khb_bank_scrub #(
+      .WIDTH(LINK_W)
+  ) u_link_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_grant(scrub_link_grant),
+      .scrub_entry(scrub_link_entry),
+      .write(link_write),
+      .write_address(link_write_address),
+      .read_corrected(link2_corrected),
+      .read_uncorrectable(link2_uncorrectable),
+      .read_data(link2_link),
+      .port_free(link_port_free),
+      .writeback_grant(writeback_link_grant),
+      .writeback_entry(writeback_link_entry),
+      .writeback_data(writeback_link_value),
+      .scrub_room(scrub_link_room),
+      .scrub_done(bank_bus.scrub_link_done),
+      .scrub_corrected(bank_bus.scrub_link_corrected),
+      .scrub_uncorrectable(bank_bus.scrub_link_uncorrectable),
+      .scrub_written(bank_bus.scrub_link_written)
+  );
 
-  assign scrub1_hit = scrub1_link ? link_write && link_write_address == scrub1_entry :
-                                    data_write && data_write_address == scrub1_entry;
-
-  // scrub stage two
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub2_valid <= 1'b0;
-    end else begin
-      scrub2_valid <= scrub1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    scrub2_link <= scrub1_link;
-    scrub2_entry <= scrub1_entry;
-    scrub2_written <= scrub1_hit;
-  end
-
-  assign scrub2_corrected = scrub2_link ? link2_corrected : data2_corrected;
-  assign scrub2_uncorrectable = scrub2_link ? link2_uncorrectable : data2_uncorrectable;
-  assign scrub2_data = scrub2_link ? RECORD_W'(link2_link) : data2_record;
-
-  always_comb begin
-    scrub2_hit = data_write && data_write_address == scrub2_entry;
-    if (scrub2_link) begin
-      scrub2_hit = link_write && link_write_address == scrub2_entry;
-    end
-    scrub2_hit = scrub2_hit || scrub2_written;
-  end
-
-  assign scrub2_writeback = scrub2_corrected && !scrub2_uncorrectable;
-
-  // Results stay in order, so a result joins the queue whenever the queue is not empty.
-  assign scrub2_stays = scrub2_valid && (scrub2_writeback || scrub_queued[0]);
-  assign scrub2_done = scrub2_valid && !scrub2_stays;
-  assign scrub_queue_leave = scrub_queued[0] &&
-      (!writeback_request || writeback_data_grant || writeback_link_grant);
-  assign scrub_queue_slot = scrub_queue_leave ? scrub_queued[1] : scrub_queued[0];
-
-  always_comb begin
-    for (int index = 0; index < SCRUB_DEPTH; index++) begin
-      scrub_queue_hit[index] = scrub_queue_link[index] ?
-          link_write && link_write_address == scrub_queue_entry[index] :
-          data_write && data_write_address == scrub_queue_entry[index];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_queued <= '0;
-    end else begin
-      if (scrub_queue_leave) begin
-        scrub_queued[0] <= scrub_queued[1] || (scrub2_stays && scrub_queued[0]);
-        scrub_queued[1] <= scrub2_stays && scrub_queued[1];
-      end else if (scrub2_stays) begin
-        scrub_queued[scrub_queue_slot] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < SCRUB_DEPTH; index++) begin
-      scrub_queue_written[index] <= scrub_queue_written[index] || scrub_queue_hit[index];
-    end
-    if (scrub_queue_leave) begin
-      scrub_queue_link[0] <= scrub_queue_link[1];
-      scrub_queue_entry[0] <= scrub_queue_entry[1];
-      scrub_queue_corrected[0] <= scrub_queue_corrected[1];
-      scrub_queue_uncorrectable[0] <= scrub_queue_uncorrectable[1];
-      scrub_queue_written[0] <= scrub_queue_written[1] || scrub_queue_hit[1];
-      scrub_queue_data[0] <= scrub_queue_data[1];
-    end
-    if (scrub2_stays) begin
-      scrub_queue_link[scrub_queue_slot] <= scrub2_link;
-      scrub_queue_entry[scrub_queue_slot] <= scrub2_entry;
-      scrub_queue_corrected[scrub_queue_slot] <= scrub2_corrected;
-      scrub_queue_uncorrectable[scrub_queue_slot] <= scrub2_uncorrectable;
-      scrub_queue_written[scrub_queue_slot] <= scrub2_hit;
-      scrub_queue_data[scrub_queue_slot] <= scrub2_data;
-    end
-  end
-
-  assign bank_bus.scrub_ready = scrub_ready;
-  assign bank_bus.scrub_done = scrub2_done || scrub_queue_leave;
-  assign bank_bus.scrub_corrected = scrub_queue_leave ? scrub_queue_corrected[0] : scrub2_corrected;
-  assign bank_bus.scrub_uncorrectable = scrub_queue_leave ? scrub_queue_uncorrectable[0] :
-      scrub2_uncorrectable;
-  assign bank_bus.scrub_written = scrub_queue_leave && scrub_queue_written[0] &&
-      scrub_queue_corrected[0] && !scrub_queue_uncorrectable[0];
+  assign bank_bus.scrub_data_ready = scrub_data_ready;
+  assign bank_bus.scrub_link_ready = scrub_link_ready;
 
 endmodule
