@@ -47,9 +47,9 @@ READS_PER_FLIP = {"data": 2, "link": 3, "list": 3, "count": 3, "drop": 3}
 # a flip that ends this soon may have been overwritten by a scrub write-back of the word read before it
 RACE_CYCLES = 32
 
-# both walkers of an idle bank share its port, so a pass takes 2,048 cycles
-IDLE_BANK_PASS = 2048
-FINAL_PASS_CYCLES = 2 * IDLE_BANK_PASS + 1024
+# an idle walker ends a pass in 1,024 cycles, and the final wait leaves room for four of them and the index
+IDLE_PASS = 1024
+FINAL_PASS_CYCLES = 4 * IDLE_PASS + 1024
 
 SOURCES = list(range(UPSET_INDEX + 1))
 BANK_MASK = (1 << NUM_BANKS) - 1
@@ -94,12 +94,6 @@ def pass_problems(passes, cycles):
                 problems.append(f"{name} completed no pass in {cycles} cycles")
             if count > cycles // WALKER_STEPS[kind] + 1:
                 problems.append(f"{name} completed {count} passes in {cycles} cycles")
-
-    # the two walkers of a bank share its one scrub request
-    for bank in range(NUM_BANKS):
-        shared = passes["data"][bank] + passes["link"][bank]
-        if shared > cycles // WALKER_STEPS["data"] + 2:
-            problems.append(f"walkers of bank {bank} completed {shared} passes together in {cycles} cycles")
     return problems
 
 
