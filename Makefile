@@ -3,11 +3,13 @@ export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 PYTHON ?= python3
 
 DESIGN_LIST := rtl/khb.f
 CHECKER_LIST := rtl/khb_checkers.f
+FORMAT_FLAGS := rtl/lint/verible.flags
 TOP := khb_top
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
@@ -19,11 +21,24 @@ PARAMS_lite := -GTRIPLICATE=0 -GSCRUBBER=0
 SLANG_PARAMS_default := -G TRIPLICATE=1 -G SCRUBBER=1
 SLANG_PARAMS_lite := -G TRIPLICATE=0 -G SCRUBBER=0
 
-.PHONY: all lint elab test mutants clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint lint-format elab test mutants clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(VARIANTS))
+lint: lint-format $(addprefix lint-,$(VARIANTS))
+
+# every source under rtl/ must be exactly what verible-verilog-format makes of it
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint-format: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@test -f $(FORMAT_FLAGS) || { echo "lint-format: $(FORMAT_FLAGS) not found"; exit 1; }
+	@files=$$(find rtl -name '*.sv' -o -name '*.svh' | sort); \
+	test -n "$$files" || { echo "lint-format: no SystemVerilog file under rtl/"; exit 1; }; \
+	status=0; \
+	for file in $$files; do \
+		$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --verify $$file || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint-format: the files above differ from their formatted text"; exit 1; fi; \
+	echo "lint-format: $$(echo $$files | wc -w) files formatted"
 
 $(addprefix lint-,$(VARIANTS)): lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) rtl/lint/khb_waivers.vlt \
