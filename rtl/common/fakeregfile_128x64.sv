@@ -12,9 +12,10 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
-  // a read of the word being written returns the old word
+  // The platform leaves the output undefined after an idle cycle and after a read of the word
+  // being written, so both read as X.
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= 'x;

@@ -4,6 +4,7 @@ module khb_ram_1r1w #(
     localparam int AW = $clog2(DEPTH)
 ) (
     input logic clk,
+    input logic rst_n,
     input logic read_enable,
     input logic [AW-1:0] read_address,
     output logic [WIDTH-1:0] read_data,
@@ -15,11 +16,15 @@ module khb_ram_1r1w #(
 `ifndef KHB_FAKERAM
 
   logic [WIDTH-1:0] memory[DEPTH]  /* verilator public_flat_rw */;
+  logic ports_meet;
 
-  // a read of the address being written returns the old word
+  assign ports_meet = write_enable && write_address == read_address;
+
+  // The macros leave a read of the address being written undefined, so the model returns X
+  // there and any reliance on the old or new word shows up in simulation.
   always_ff @(posedge clk) begin
     if (read_enable) begin
-      read_data <= memory[read_address];
+      read_data <= ports_meet ? 'x : memory[read_address];
     end
     if (write_enable) begin
       memory[write_address] <= write_data;
@@ -70,7 +75,14 @@ module khb_ram_1r1w #(
 
     // The macro output is not defined after an idle cycle, so the last word read is held here.
     always_ff @(posedge clk) begin
-      read_done <= read_enable;
+      if (!rst_n) begin
+        read_done <= 1'b0;
+      end else begin
+        read_done <= read_enable;
+      end
+    end
+
+    always_ff @(posedge clk) begin
       if (read_enable) begin
         read_row <= read_row_now;
       end
@@ -94,7 +106,7 @@ module khb_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (read_enable) begin
-        read_data <= memory[read_address];
+        read_data <= (write_enable && write_address == read_address) ? 'x : memory[read_address];
       end
       if (write_enable) begin
         memory[write_address] <= write_data;

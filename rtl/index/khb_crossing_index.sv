@@ -182,7 +182,7 @@ module khb_crossing_index
   assign write_select_now = write_valid ? write_select[stage3_client] : '0;
   assign write_data_now = write_data[stage3_client];
 
-  // write of the previous cycle, which the ram read of that cycle missed
+  // write of the previous cycle, which the ram read of that cycle skipped or missed
   slot_select_t last_select;
   logic [CROSSING_W-1:0] last_slot;
   slot_t last_data;
@@ -225,6 +225,14 @@ module khb_crossing_index
   assign store_select = clearing ? '1 : write_select_now;
   assign store_data   = clearing ? '0 : write_data_now;
 
+  // The macros leave a read of the word being written undefined, so that read is skipped and
+  // the word is taken from last_data in the next cycle instead.
+  logic store_meets_read;
+  slot_select_t read_select;
+
+  assign store_meets_read = store_valid && store_slot == granted_slot;
+  assign read_select = granted ? ~(store_meets_read ? store_select : '0) : '0;
+
   // memories
   slot_t stored_data;
   slot_select_t stored_corrected;
@@ -246,7 +254,8 @@ module khb_crossing_index
         .WIDTH(LIST_CODE_W)
     ) u_list_ram (
         .clk(clk),
-        .read_enable(granted),
+        .rst_n(rst_n),
+        .read_enable(read_select.list[bank]),
         .read_address(granted_slot),
         .read_data(read_word),
         .write_enable(store_valid && store_select.list[bank]),
@@ -279,7 +288,8 @@ module khb_crossing_index
       .WIDTH(COUNTS_CODE_W)
   ) u_count_ram (
       .clk(clk),
-      .read_enable(granted),
+      .rst_n(rst_n),
+      .read_enable(read_select.column_count),
       .read_address(granted_slot),
       .read_data(count_word),
       .write_enable(store_valid && store_select.column_count),
@@ -311,7 +321,8 @@ module khb_crossing_index
       .WIDTH(DROP_CODE_W)
   ) u_drop_ram (
       .clk(clk),
-      .read_enable(granted),
+      .rst_n(rst_n),
+      .read_enable(read_select.drop_mask),
       .read_address(granted_slot),
       .read_data(drop_word),
       .write_enable(store_valid && store_select.drop_mask),

@@ -330,6 +330,7 @@ module khb_trigger_matcher
       .WIDTH(EVENT_CODE_W)
   ) u_event_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(buffer_read),
       .read_address(buffer_read_address),
       .read_data(buffer_read_codeword),
@@ -343,6 +344,7 @@ module khb_trigger_matcher
       .WIDTH(RUN_CODE_W)
   ) u_run_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(run_read),
       .read_address(run_read_address),
       .read_data(run_read_codeword),

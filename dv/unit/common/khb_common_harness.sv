@@ -200,6 +200,7 @@ module khb_common_harness
       .WIDTH(8)
   ) u_regfile (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(regfile_read_enable),
       .read_address(regfile_read_address),
       .read_data(regfile_read_data),

@@ -1,5 +1,6 @@
 module khb_ram_harness (
     input logic clk,
+    input logic rst_n,
 
     input logic large_enable,
     input logic large_write,
@@ -59,6 +60,7 @@ module khb_ram_harness (
       .WIDTH(104)
   ) u_wide (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(wide_read_enable),
       .read_address(wide_read_address),
       .read_data(wide_read_data),
@@ -72,6 +74,7 @@ module khb_ram_harness (
       .WIDTH(8)
   ) u_narrow (
       .clk(clk),
+      .rst_n(rst_n),
       .read_enable(narrow_read_enable),
       .read_address(narrow_read_address),
       .read_data(narrow_read_data),

@@ -1,11 +1,13 @@
 import os
 import random
+import re
 from pathlib import Path
 
 import cocotb
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 from cocotb_tools.runner import get_results, get_runner
 
 REPOSITORY = Path(__file__).resolve().parents[3]
@@ -22,6 +24,7 @@ CODED_W = 24
 CODED_RESET = 0x400
 CROSSING_SLOTS = 512
 TILE_CYCLES = 6000
+MEETING_ADDRESS = 5
 COMMON_TESTS = [
     "secded_codes",
     "tmr_upset_repaired",
@@ -301,6 +304,8 @@ async def ram_wrappers(dut):
         read_address = rng.randrange(16)
         write_enable = cycle < 16 or rng.random() < 0.5
         write_address = cycle % 16 if cycle < 16 else (read_address if rng.random() < 0.3 else rng.randrange(16))
+        if read_enable and write_enable and write_address == read_address:
+            write_address = (read_address + rng.randrange(1, 16)) % 16
         write_data = rng.getrandbits(8)
         dut.regfile_read_enable.value = int(read_enable)
         dut.regfile_read_address.value = read_address
@@ -377,7 +382,8 @@ class ReadWriteModel:
         self.expected = None
         self.idle_left = 0
         self.checks = 0
-        self.collisions = 0
+        self.last_write = None
+        self.follows = 0
 
     def drive(self, cycle):
         filling = cycle < self.depth
@@ -392,7 +398,12 @@ class ReadWriteModel:
                 self.idle_left = self.rng.randrange(1, 8)
             read_enable = self.rng.random() < 0.6
             write_enable = self.rng.random() < 0.5
-            write_address = read_address if self.rng.random() < 0.3 else self.rng.randrange(self.depth)
+            if self.last_write is not None and self.rng.random() < 0.3:
+                read_address = self.last_write
+            write_address = self.rng.randrange(self.depth)
+            # the ports never meet on one address, so the write moves to a neighbour
+            if read_enable and write_enable and write_address == read_address:
+                write_address = (read_address + 1) % self.depth
         data = self.rng.getrandbits(self.width)
         self.port["read_enable"].value = int(read_enable)
         self.port["read_address"].value = read_address
@@ -409,15 +420,29 @@ class ReadWriteModel:
         read_enable, read_address, write_enable, write_address, data = operation
         if read_enable:
             self.expected = self.memory[read_address]
-            if write_enable and write_address == read_address:
-                self.collisions += 1
+            if read_address == self.last_write:
+                self.follows += 1
         if write_enable:
             self.memory[write_address] = data
+        self.last_write = write_address if write_enable else None
+
+
+async def ram_reset(dut):
+    Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+    dut.rst_n.value = 0
+    for name in ("large", "small"):
+        getattr(dut, f"{name}_enable").value = 0
+    for name in ("wide", "narrow"):
+        getattr(dut, f"{name}_read_enable").value = 0
+        getattr(dut, f"{name}_write_enable").value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
 
 
 @cocotb.test(timeout_time=TILE_CYCLES * CLOCK_NS, timeout_unit="ns")
 async def ram_tiles(dut):
-    Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+    await ram_reset(dut)
     rng = random.Random(SEED + 6)
     models = [
         OnePortModel(dut, "large", 1024, 47, rng),
@@ -434,7 +459,26 @@ async def ram_tiles(dut):
             model.check(cycle, operation)
 
     assert all(model.checks > 2000 for model in models)
-    assert all(model.collisions > 100 for model in models[2:])
+    assert all(model.follows > 100 for model in models[2:])
+
+
+@cocotb.test(timeout_time=200 * CLOCK_NS, timeout_unit="ns")
+async def ram_ports_meet(dut):
+    # word 5 is written, read back, and then read and written in one cycle
+    await ram_reset(dut)
+    port = {field: getattr(dut, f"wide_{field}") for field in
+            ("read_enable", "read_address", "write_enable", "write_address", "write_data")}
+    steps = [(False, True), (True, False), (False, False), (True, True), (False, False), (False, False)]
+    for read_enable, write_enable in steps:
+        await RisingEdge(dut.clk)
+        if read_enable and write_enable:
+            dut._log.info("ports meet at the edge of %d ps", get_sim_time("ps") + CLOCK_NS * 1000)
+        port["read_enable"].value = int(read_enable)
+        port["read_address"].value = MEETING_ADDRESS
+        port["write_enable"].value = int(write_enable)
+        port["write_address"].value = MEETING_ADDRESS
+        port["write_data"].value = 0x5A5A
+    await RisingEdge(dut.clk)
 
 
 def test_common():
@@ -450,6 +494,7 @@ def test_common():
         REPOSITORY / "rtl/common/khb_ram_1p.sv",
         REPOSITORY / "rtl/common/khb_ram_1r1w.sv",
         REPOSITORY / "rtl/checkers/khb_fifo_checker.sv",
+        REPOSITORY / "rtl/checkers/khb_ram_checker.sv",
         Path(__file__).resolve().parent / "khb_common_harness.sv",
     ]
     runner = get_runner("verilator")
@@ -471,15 +516,12 @@ def test_common():
     assert tests == 6 and failed == 0
 
 
-@pytest.mark.parametrize("macros", [False, True], ids=["model", "fakeram"])
-def test_ram_tiles(macros):
-    # The macro branch of the wrappers is what synthesis sees, so it runs here on the
-    # platform macro models against the same reference as the simulation model.
-    name = "fakeram" if macros else "model"
-    build_dir = Path(os.environ.get("KHB_BUILD_DIR", "build")) / f"unit_common_ram_{name}"
+def ram_harness(macros, name):
+    build_dir = (Path(os.environ.get("KHB_BUILD_DIR", "build")) / name).resolve()
     sources = [
         REPOSITORY / "rtl/common/khb_ram_1p.sv",
         REPOSITORY / "rtl/common/khb_ram_1r1w.sv",
+        REPOSITORY / "rtl/checkers/khb_ram_checker.sv",
         Path(__file__).resolve().parent / "khb_ram_harness.sv",
     ]
     if macros:
@@ -495,6 +537,14 @@ def test_ram_tiles(macros):
         build_args=BUILD_ARGS,
         build_dir=build_dir,
     )
+    return runner, build_dir
+
+
+@pytest.mark.parametrize("macros", [False, True], ids=["model", "fakeram"])
+def test_ram_tiles(macros):
+    # The macro branch of the wrappers is what synthesis sees, so it runs here on the
+    # platform macro models against the same reference as the simulation model.
+    runner, build_dir = ram_harness(macros, "unit_common_ram_fakeram" if macros else "unit_common_ram_model")
     results = runner.test(
         hdl_toplevel="khb_ram_harness",
         test_module="test_common",
@@ -505,3 +555,30 @@ def test_ram_tiles(macros):
     )
     tests, failed = get_results(results)
     assert tests == 1 and failed == 0
+
+
+@pytest.mark.parametrize("macros", [False, True], ids=["model", "fakeram"])
+def test_ram_ports_meet(macros):
+    # The bound checker must stop a simulation in which the two ports meet.
+    runner, build_dir = ram_harness(macros, "unit_common_meet_fakeram" if macros else "unit_common_meet_model")
+    log = build_dir / "meet.log"
+    results = build_dir / "meet.xml"
+    results.unlink(missing_ok=True)
+    try:
+        runner.test(
+            hdl_toplevel="khb_ram_harness",
+            test_module="test_common",
+            testcase="ram_ports_meet",
+            test_dir=build_dir,
+            build_dir=build_dir,
+            results_xml=str(results),
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+            log_file=log,
+        )
+    except (SystemExit, RuntimeError):
+        pass
+    text = log.read_text(errors="replace")
+    meeting = re.search(r"ports meet at the edge of (\d+) ps", text)
+    assert meeting, f"the test did not reach the meeting, see {log}"
+    failures = re.findall(r"\[(\d+)\] %Error: .*Assertion failed in (\S+)", text)
+    assert failures == [(meeting.group(1), "khb_ram_harness.u_wide.u_checker.ports_never_meet:")], failures
