@@ -593,6 +593,8 @@ scrub write-back and relink sweep of the word     the write-back is dropped and 
 scrub correction and read of one word             both reads are decoded and counted, the read's output is corrected, and the write-back goes ahead
 scrub correction and release of the word's list   the write-back goes ahead, because a splice moves the list onto the free list without changing its words
 index write-back and another write of the slot    codewords written after the scrub read keep the newer value, and only the others are written back
+index read of a slot written in the same cycle    the read returns the codewords being written and the others as stored. The RAM read of a codeword being written is skipped and the codeword is taken from the write.
+read and write of one word of a 1R1W memory       never issued. The index skips the read as above. An event buffer word or run descriptor is read only after the write that fills it, and written again only after its run is freed.
 scrub and any other request on one port           the other request is served and the scrub waits
 second fault in a bank waiting for its rebuild    the bank is rebuilt once, after the crossing noted at the first fault is released
 fault in a bank during its relink sweep           no effect, because the sweep rewrites every word
@@ -956,6 +958,15 @@ the register keeps the wrong value, so a pointer or the phase can skip or
 repeat and a binding can name the wrong runs. Voters per copy would not remove
 this, because the next-state logic is single and their outputs would meet in
 one gate again.
+
+The platform's RAM macros do not define a read of a word that is written in
+the same cycle. The read and write ports of every 1R1W wrapper (the index,
+event buffer and run descriptor arrays above) therefore never address one word
+in the same cycle. The checker ``khb_ram_checker``, bound to every wrapper,
+fails the simulation if they do, from the first reset edge on and also during
+reset. The simulation models return X for such a read, which Verilator turns
+into a fixed random word, so a reliance on the old or the new word would show
+in the tests even with the checkers left out.
 
 The event buffer index is the buffer position modulo 256, and runs are written
 in crossing order around it. The data-error bit is the uncorrectable flag of
