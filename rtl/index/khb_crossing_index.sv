@@ -226,11 +226,19 @@ module khb_crossing_index
   assign store_data   = clearing ? '0 : write_data_now;
 
   // The macros leave a read of the word being written undefined, so that read is skipped and
-  // the word is taken from last_data in the next cycle instead.
+  // the word is taken from last_data in the next cycle instead. Every client's slot is compared
+  // ahead of the grant, which keeps the compare off the slot multiplexer.
+  logic [NUM_CLIENTS-1:0] client_meets_store;
   logic store_meets_read;
   slot_select_t read_select;
 
-  assign store_meets_read = store_valid && store_slot == granted_slot;
+  always_comb begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      client_meets_store[client] = store_valid && read_slot[client] == store_slot;
+    end
+  end
+
+  assign store_meets_read = |(read_grant & client_meets_store);
   assign read_select = granted ? ~(store_meets_read ? store_select : '0) : '0;
 
   // memories
