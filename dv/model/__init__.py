@@ -1,6 +1,8 @@
 from .khb_model import (
     Decision,
     ExpectedEvent,
+    IdleDeposit,
+    IdleOutcome,
     KhbModel,
     Range,
     Take,
@@ -12,6 +14,8 @@ from .khb_model import (
 __all__ = [
     "Decision",
     "ExpectedEvent",
+    "IdleDeposit",
+    "IdleOutcome",
     "KhbModel",
     "Range",
     "Take",

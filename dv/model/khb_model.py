@@ -65,7 +65,13 @@ checks the output.  The free points are these:
   may therefore leave out any record of that crossing taken before the
   deposit, and the columns of exactly the records left out are truncated.
   Given the slot whose list held the word, the walk must stop there, so at
-  least one record is missing and the summary is flagged.
+  least one record is missing for every broken entry and the summary is
+  flagged.  ``walk_losses`` gives those records.
+* the index walker's place is known only from its pass counter.  A double
+  error in a slot that holds no crossing is cleared by the walker for sure
+  when the second pass that ends after the deposit ends at least two cycles
+  before the slot's next crossing opens.  Otherwise the crossing may hold
+  the bad word or zeros, and its decisions, flags and truncation are open.
 * a quarantine and a return to service are seen only through STATUS, so
   each is placed between the previous STATUS read and the one that showed
   it.  Within that interval the pool capacity is a range, and a record
@@ -244,6 +250,31 @@ class Take:
     pulse: list | None = field(default=None, repr=False, compare=False)
 
 
+class IdleOutcome(enum.Enum):
+    ZEROED = "zeroed"
+    OPEN = "open"
+    KEPT = "kept"
+
+
+@dataclass
+class IdleDeposit:
+    """A double error put into an index slot that held no crossing.
+
+    ``crossing`` is the next crossing to use the slot.  The outcome is
+    ``ZEROED`` once the reported walker passes show that the walker
+    rewrote the slot before that crossing opened, ``OPEN`` when they do not
+    (the crossing may hold the bad word), and ``KEPT`` without a scrubber.
+    It stays None until the crossing is about to open.
+    """
+
+    cycle: int
+    memory: str
+    slot: int
+    crossing: int
+    outcome: IdleOutcome | None
+    pulse: list | None = field(default=None, repr=False, compare=False)
+
+
 @dataclass
 class Trigger:
     """One trigger input and the model's view of it."""
@@ -386,10 +417,20 @@ class _Slot:
         self.count_bad = False
         self.list_bad = False
         self.drop_bad = False
+        self.maybe_bad = set()
         self.optional_takes = []
         self.taken_at = {}
         self.walk_cut = None
-        self.walk_stop = False
+        self.walk_stops = 0
+
+    def refused(self, bit: int) -> None:
+        # a refusal sets no drop bit in an uncorrectable drop mask
+        if self.drop_bad:
+            return
+        if "drop" in self.maybe_bad:
+            self.drop_may |= bit
+        else:
+            self.drop_must |= bit
 
 
 class _Event:
@@ -477,6 +518,9 @@ class KhbModel:
         self.quarantine_window = {}
         self.list_causes = []
         self.repairs = []
+        self.passes_monitored = False
+        self.index_passes = []
+        self.idle_deposits = []
         self.takes = []
 
         # triggers and events
@@ -522,6 +566,7 @@ class KhbModel:
     def _step(self, cycle: int) -> None:
         self.now = cycle
         self._extend(cycle // PHASES)
+        self._settle_idle(cycle)
         self._advance_releases(cycle)
         while self.repairs and self.repairs[0][0] <= cycle:
             _, column, count = heapq.heappop(self.repairs)
@@ -708,7 +753,8 @@ class KhbModel:
                 while done < RELEASE_GROUPS and times[done] <= cycle:
                     columns = range(done * RELEASE_GROUP, (done + 1) * RELEASE_GROUP)
                     counts = None if slot is None else slot.count_high if late else slot.count_low
-                    if slot is not None and not slot.count_bad:
+                    lost = slot is not None and (slot.count_bad or late and "count" in slot.maybe_bad)
+                    if slot is not None and not lost:
                         for column in columns:
                             gone[column] += counts[column]
                     elif slot is not None and self.scrubber and not late:
@@ -915,6 +961,8 @@ class KhbModel:
             loose = tight = "uncorrectable counts"
         elif slot.list_bad and tight is None:
             tight = "uncorrectable list"
+        elif slot.maybe_bad & {"count", "list"} and tight is None:
+            tight = "uncorrectable word the walker may not have cleared"
         elif tight is None and self._leaving(cycle):
             tight = "bank left service"
 
@@ -930,8 +978,7 @@ class KhbModel:
             slot.taken_at.setdefault((column, record), cycle)
         elif loose is not None:
             decision = Decision.REFUSE
-            if not slot.drop_bad:
-                slot.drop_must |= bit
+            slot.refused(bit)
             refused.add(cycle + DECISION_DELAY, cycle + COUNT_DELAY)
         else:
             decision = Decision.EITHER
@@ -1003,8 +1050,7 @@ class KhbModel:
             self.total_high[column] -= 1
             if self._returned(take.crossing, column, True):
                 self.gone_high[column] -= 1
-            if not slot.drop_bad:
-                slot.drop_must |= 1 << column
+            slot.refused(1 << column)
             _Counter.settle(take.pulse, True)
 
     def trigger(self, time, tag: int) -> Trigger:
@@ -1269,7 +1315,13 @@ class KhbModel:
 
         An index slot is taken to belong to the next crossing after the
         trigger pointer that uses it, so a deposit into a slot whose older
-        crossing has not been released yet is wiped by that release.
+        crossing has not been released yet is wiped by that release.  A slot
+        that holds no crossing (after the write pointer and released) is
+        rewritten as zeros by the index walker when it reaches the slot
+        before the write pointer does.  The model places the walker from
+        the reports of ``index_pass_ended`` and keeps the outcome in
+        ``idle_deposits``.  Without the scrubber the next crossing to use
+        the slot holds the word.
         """
         cycle = self._cycle(time)
         double = len(list(flipped_bits)) >= 2
@@ -1282,6 +1334,9 @@ class KhbModel:
             return
         source = sources[name]
         address = ADDRESS_UNCORRECTABLE if double else ADDRESS_CORRECTED
+        if double and self.scrubber and name in ("list", "count", "drop") and self._idle_slot(cycle, index):
+            self._idle_deposit(cycle, name, bank, index)
+            return
         self.counters[address + 4 * source].add(cycle, INFINITY, 0, COUNTER_MAX)
         if not double:
             return
@@ -1293,21 +1348,82 @@ class KhbModel:
         if name in ("list", "count", "drop"):
             pointer = self.trigger_at[cycle // PHASES]
             crossing = pointer + 1 + (index - pointer - 1) % NUM_SLOTS
-            target = self._slot(crossing)
-            target.flag_may = True
-            if name == "count":
-                target.count_bad = True
-            elif name == "list":
-                target.list_bad = True
-                self.list_causes.append((bank, crossing))
-            else:
-                target.drop_bad = True
+            if self._idle_slot(cycle, index):
+                self.idle_deposits.append(IdleDeposit(cycle, memory, index, crossing, IdleOutcome.KEPT))
+            self._mark_bad(crossing, name, bank)
             return
         self.relax_flags = True
         if name == "data":
             self.relax_data = True
         elif name == "trigger_queue":
             self.relax_header = True
+
+    def _mark_bad(self, crossing: int, name: str, bank: int | None) -> None:
+        target = self._slot(crossing)
+        target.flag_may = True
+        if name == "count":
+            target.count_bad = True
+        elif name == "list":
+            target.list_bad = True
+            self.list_causes.append((bank, crossing))
+        else:
+            target.drop_bad = True
+
+    def _idle_slot(self, cycle: int, slot: int) -> bool:
+        """Index ``slot`` holds no crossing in ``cycle``: it lies after the write pointer and before the expiry pointer."""
+        write = cycle // PHASES
+        live = write - (write - slot) % NUM_SLOTS
+        if live < 0:
+            return True
+        if live > self.trigger_at[write]:
+            return False
+        moved = self.released_seen.get(live)
+        return (moved is not None and moved < cycle) or live < self.next_late
+
+    def _idle_deposit(self, cycle: int, name: str, bank: int | None, slot: int) -> None:
+        # the walker writes the slot back as zeros before the crossing opens, or the crossing inherits the word
+        write = cycle // PHASES
+        crossing = write + 1 + (slot - write - 1) % NUM_SLOTS
+        memory = name if bank is None else f"{name}{bank}"
+        deposit = IdleDeposit(cycle, memory, slot, crossing, None)
+        # a deposit between the walker's read and its zero write is wiped without a count
+        deposit.pulse = self.counters[ADDRESS_UNCORRECTABLE + 4 * 8].add(cycle, INFINITY, 0, 1)
+        self.idle_deposits.append(deposit)
+
+    def _settle_idle(self, cycle: int) -> None:
+        for deposit in self.idle_deposits:
+            opening = deposit.crossing * PHASES
+            if deposit.outcome is not None or cycle < opening - 1:
+                continue
+
+            # the second pass that ends after the deposit was granted the slot after it, and it holds zeros once
+            # that grant was presented before the write pointer reached the slot
+            ends = [end for end in self.index_passes if end >= deposit.cycle + 2]
+            if self.passes_monitored and len(ends) >= 2 and ends[1] <= opening - 2:
+                deposit.outcome = IdleOutcome.ZEROED
+                continue
+            deposit.outcome = IdleOutcome.OPEN
+            deposit.pulse[3] = COUNTER_MAX
+            name = deposit.memory.rstrip("0123456789")
+            target = self._slot(deposit.crossing)
+            target.flag_may = True
+            target.maybe_bad.add(name)
+            if name == "list":
+                bank = int(deposit.memory[len(name):])
+                self.quarantine_may |= 1 << bank
+                self.list_causes.append((bank, deposit.crossing))
+
+    def monitor_index_passes(self) -> None:
+        """The testbench reports every count of the index walker's pass counter through ``index_pass_ended``.
+
+        Without it the model never knows that the walker cleared a slot that held no crossing before the
+        crossing opened, and leaves both outcomes open.
+        """
+        self.passes_monitored = True
+
+    def index_pass_ended(self, time) -> None:
+        """The pass counter of the index walker counted up in ``time``."""
+        self.index_passes.append(self._cycle(time))
 
     def _cut_walks(self, cycle: int, slot: int | None) -> None:
         # a record appended after the deposit sits nearer the head than the bad entry, so only older ones can be cut
@@ -1316,13 +1432,28 @@ class KhbModel:
             crossing = current - (current - slot) % NUM_SLOTS
             target = self._slot(crossing)
             target.walk_cut = cycle
-            target.walk_stop = True
+            target.walk_stops += 1
             target.flag_may = True
             return
         for crossing, target in self.slots.items():
             if crossing >= self.next_late and (target.records or target.optional):
                 target.walk_cut = cycle
                 target.flag_may = True
+
+    def walk_losses(self, crossing: int):
+        """Records that broken link words may cut from the walks of ``crossing``, and how many they must.
+
+        A record is placed at the head of its bank's list, so the records taken after the deposit lie ahead
+        of the broken entry and every one taken before it may lie behind.  The model does not know which
+        bank took a record, so any of those may be lost, and each broken entry loses at least its own record.
+        Returns ``(records, least)`` with ``records`` as ``(column, record)`` pairs.
+        """
+        slot = self._slot(crossing)
+        if slot.walk_cut is None:
+            return [], 0
+        behind = [key for key, taken in slot.taken_at.items()
+                  if taken < slot.walk_cut and (key in slot.records or key in slot.optional)]
+        return behind, min(slot.walk_stops, len(behind))
 
     def upset_deposited(self, time, source: int | None = None, double: bool = False) -> None:
         """Coarse form of ``upset`` when the word is not known.
@@ -1621,7 +1752,9 @@ class KhbModel:
             slot = self._slot(crossing)
             flag_may = flag_may or slot.flag_may
             flag_must = flag_must or slot.drop_bad or slot.count_bad or slot.list_bad
-            loss_may = self.relax_walk or slot.list_bad or bool(wildcards)
+            loss_may = self.relax_walk or slot.list_bad or "list" in slot.maybe_bad or bool(wildcards)
+            if slot.maybe_bad & {"count", "drop"}:
+                may = ALL_COLUMNS
             excused = set()
             if slot.walk_cut is not None:
                 excused = {key for key, taken in slot.taken_at.items() if taken < slot.walk_cut}
@@ -1648,10 +1781,10 @@ class KhbModel:
                 else:
                     must |= 1 << column
             complete = count < cap.low and not cut
-            walked = complete and slot.walk_stop
+            walked = complete and slot.walk_stops > 0
             if walked:
                 flag_must = True
-                if not missing:
+                if len(missing) < slot.walk_stops:
                     self._error(cycle, f"tag {event.trigger.tag}: the walk of crossing {crossing & CROSSING_MASK} "
                                 f"went past an uncorrectable link word")
             if self.relax_walk or wildcards:

@@ -15,10 +15,12 @@ from model.khb_model import (  # noqa: E402
     ADDRESS_THRESHOLD,
     ADDRESS_TRIGGERS_ACCEPTED,
     ADDRESS_TRIGGERS_LOST,
+    ADDRESS_UNCORRECTABLE,
     ADDRESS_WINDOW,
     CHANNEL_EVENT,
     CHANNEL_SERVICE,
     Decision,
+    IdleOutcome,
     KhbModel,
     Range,
     Time,
@@ -791,13 +793,14 @@ def test_cut_copy_counts_no_cap_drops():
 
 # quarantine, rebuild and audit
 
-def walk_model():
+def walk_model(broken=("link1",)):
     # crossing 10 at latency 4: columns 1, 2 and 3 before the deposit, column 4 after it
     model = fresh(latency=4)
     for phase, column in ((0, 1), (1, 2), (2, 3)):
         model.send(Time(10, phase), column, record(column, 10))
         assert model.take(Time(10, phase), column).decision == Decision.ADMIT
-    model.upset(Time(10, 4), "link1", 300, [0, 1], slot=10)
+    for memory in broken:
+        model.upset(Time(10, 4), memory, 300, [0, 1], slot=10)
     model.send(Time(10, 6), 4, record(4, 10))
     assert model.take(Time(10, 7), 4).decision == Decision.ADMIT
     assert model.trigger(Time(14, 1), 0x44).crossing == 10
@@ -977,3 +980,110 @@ def test_refusal_count_settles_the_edge_take(value, decision):
     assert model.refusals_seen(Time(41, 2), 0, value) == 1
     assert edge.decision == decision
     assert model.counter(ADDRESS_REFUSED, Time(42, 0)) == Range(value, value)
+
+
+# slots that hold no crossing
+
+def idle_model(memory, passes, scrubber=True):
+    # latency 4: the deposit at the end of cycle 80 goes into slot 100, which holds no crossing, and crossing
+    # 100 opens in cycle 800, so a walker grant presented by cycle 799 must come from a pass ending by 798
+    model = KhbModel(scrubber=scrubber)
+    model.monitor_expiry()
+    model.monitor_index_passes()
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 4)
+    model.ready(Time(0, 1))
+    feed_moves(model, 80)
+    model.upset(Time(10, 0), memory, 100, [0, 1])
+    for end in passes:
+        feed_moves(model, end)
+        model.index_pass_ended(end)
+    feed_moves(model, 800)
+    return model
+
+
+def idle_take(model):
+    model.send(Time(100, 0), 3, record(1, 100))
+    return model.take(Time(100, 0), 3).decision
+
+
+@pytest.mark.parametrize("passes, outcome, decision, counted", [
+    ((82, 798), IdleOutcome.ZEROED, Decision.ADMIT, Range(0, 1)),
+    ((300, 700), IdleOutcome.ZEROED, Decision.ADMIT, Range(0, 1)),
+    ((81, 700), IdleOutcome.OPEN, Decision.EITHER, Range(0, 0xFFFF)),
+    ((82, 799), IdleOutcome.OPEN, Decision.EITHER, Range(0, 0xFFFF)),
+    ((), IdleOutcome.OPEN, Decision.EITHER, Range(0, 0xFFFF)),
+])
+def test_idle_slot_counts_cleared_by_walker(passes, outcome, decision, counted):
+    model = idle_model("count", passes)
+    assert idle_take(model) == decision
+    assert [deposit.outcome for deposit in model.idle_deposits] == [outcome]
+    assert model.idle_deposits[0].crossing == 100
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 8, Time(101, 0)) == counted
+    assert model.errors == []
+
+
+def test_idle_slot_counts_kept_without_scrubber():
+    model = idle_model("count", (300, 700), scrubber=False)
+    assert idle_take(model) == Decision.REFUSE
+    assert [deposit.outcome for deposit in model.idle_deposits] == [IdleOutcome.KEPT]
+
+
+@pytest.mark.parametrize("passes, errors", [((300, 700), 1), ((300, 799), 0)])
+def test_idle_slot_list_quarantines_only_when_open(passes, errors):
+    model = idle_model("list2", passes)
+    assert idle_take(model) == (Decision.ADMIT if errors else Decision.EITHER)
+    model.bank_quarantined(Time(100, 3), 2, since=Time(100, 1))
+    assert len(model.errors) == errors
+    assert all("no uncorrectable word deposited" in error for error in model.errors)
+
+
+def test_released_slot_holds_no_crossing():
+    # crossing 5 moved the expiry pointer on in cycle 88, so slot 5 in cycle 160 waits for crossing 517,
+    # while slot 18 holds the open crossing 18
+    model = KhbModel(scrubber=True)
+    model.monitor_expiry()
+    model.monitor_index_passes()
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 4)
+    model.ready(Time(0, 1))
+    feed_moves(model, 160)
+    model.upset(Time(20, 0), "count", 5, [0, 1])
+    model.upset(Time(20, 0), "count", 18, [0, 1])
+    assert [(deposit.slot, deposit.crossing) for deposit in model.idle_deposits] == [(5, 517)]
+    model.send(Time(20, 1), 3, record(1, 18))
+    assert model.take(Time(20, 1), 3).decision == Decision.REFUSE
+
+
+def test_walk_losses_are_the_records_before_the_deposit():
+    model = walk_model()
+    records, least = model.walk_losses(10)
+    assert sorted(records) == [(column, record(column, 10)) for column in (1, 2, 3)]
+    assert least == 1
+    assert model.walk_losses(11) == ([], 0)
+
+
+def test_one_record_behind_the_break_is_the_loss():
+    # only column 1 is taken before the deposit, so its record is exactly what the walk loses
+    model = fresh(latency=4)
+    model.send(Time(10, 0), 1, record(1, 10))
+    assert model.take(Time(10, 0), 1).decision == Decision.ADMIT
+    model.upset(Time(10, 3), "link0", 5, [0, 1], slot=10)
+    for phase, column in ((4, 2), (7, 3)):
+        model.send(Time(10, phase), column, record(column, 10))
+        assert model.take(Time(10, phase), column).decision == Decision.ADMIT
+    assert model.walk_losses(10) == ([(1, record(1, 10))], 1)
+
+
+@pytest.mark.parametrize("columns, truncated, problem", [
+    ((3, 4), 0b0110, None),
+    ((2, 3, 4), 1 << 1, "went past an uncorrectable link word"),
+])
+def test_two_broken_lists_lose_two_records(columns, truncated, problem):
+    model = walk_model(broken=("link1", "link2"))
+    assert model.walk_losses(10)[1] == 2
+    words = [encode_header(0x44, 10, 1), encode_summary(0x44, True, False, False, len(columns), truncated)]
+    words += [encode_record(False, column, record(column, 10)) for column in columns]
+    problems = send_words(model, Time(16, 0), words)
+    if problem is None:
+        assert problems == []
+    else:
+        assert any(problem in text for text in problems), problems

@@ -82,6 +82,29 @@ class ExpiryProbe(Component):
         self.horizon = bench.cycle - 1
 
 
+class PassProbe(Component):
+    """Counts of the index walker's pass counter, which the model uses to place the walker."""
+
+    def __init__(self, dut):
+        self.handle = None
+        if variant_has_scrubber():
+            self.handle = dut.g_scrubber.u_scrubber.u_index_walker.u_walker.passes
+        self.last = None
+        self.listeners = []
+
+    def on_reset(self):
+        self.last = None
+
+    def sample(self):
+        if self.handle is None or self.bench.in_reset:
+            return
+        value = int(self.handle.value)
+        if self.last is not None and value != self.last:
+            for listener in self.listeners:
+                listener(self.bench.cycle)
+        self.last = value
+
+
 class Environment:
     def __init__(self, dut, name, cycle_limit):
         self.dut = dut
@@ -93,6 +116,7 @@ class Environment:
         self.receiver = self.bench.add(OutputReceiver(dut))
         self.apb = self.bench.add(ApbDriver(dut))
         self.expiry = self.bench.add(ExpiryProbe(dut))
+        self.passes = self.bench.add(PassProbe(dut))
         self.events = EventParser(self.bench)
         self.service = ServiceParser(self.bench)
         self.timeline = PointerTimeline()
@@ -118,6 +142,7 @@ class Environment:
         self.unpredictable = {}
 
         self.expiry.listeners.append(self._expiry_advanced)
+        self.passes.listeners.append(self._pass_ended)
         self.columns.send_listeners.append(self._sent)
         self.columns.take_listeners.append(self._taken)
         self.triggers.listeners.append(self._triggered)
@@ -158,6 +183,8 @@ class Environment:
             self.model = KhbModel(scrubber=variant_has_scrubber())
             if self.observe_expiry:
                 self.model.monitor_expiry()
+            if self.passes.handle is not None:
+                self.model.monitor_index_passes()
 
         # expiry moves go in ahead of the other inputs, because a take sees a move one cycle after it
         horizon = self.expiry.horizon if self.observe_expiry and self.expiry.handles else None
@@ -211,6 +238,9 @@ class Environment:
             self.log.info("expiry advanced at the end of cycle %d", cycle - self.bench.origin)
         if self.observe_expiry:
             self.moves.append(cycle)
+
+    def _pass_ended(self, cycle):
+        self.post(cycle, lambda time: self.model.index_pass_ended(time))
 
     def _sent(self, sent):
         self.post(sent.cycle, self._model_send, sent)

@@ -54,17 +54,16 @@ def deposit_link(env, bank, entry, slot):
     env.bench.actions.append(action)
 
 
-async def place_records(env, crossing, per_column=2):
+async def place_records(env, crossing, per_column=2, columns=TARGET_COLUMNS):
     bench = env.bench
     await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= crossing, 64 * PHASES,
                            f"crossing {crossing}")
-    for column in TARGET_COLUMNS:
+    for column in columns:
         for _ in range(per_column):
             env.columns.send(column, random_payload(env.random), stamp=crossing)
 
     def taken():
-        return all(not env.columns.backlog(column) and not env.columns.in_flight[column]
-                   for column in TARGET_COLUMNS)
+        return all(not env.columns.backlog(column) and not env.columns.in_flight[column] for column in columns)
 
     await bench.wait_until(taken, 16 * PHASES, f"records of crossing {crossing} taken")
     await bench.cycles(PHASES)
@@ -81,16 +80,19 @@ def fullest_banks(lists, count):
 
 
 async def break_list(env, crossing, bank, lists):
-    head, length = lists[bank]
+    # the design's list word only picks the entry, the records lost behind it come from the model
+    head, _ = lists[bank]
     deposit_link(env, bank, head, crossing % NUM_SLOTS)
     await env.bench.cycles(1)
-    report(env, f"link word of entry {head} in bank {bank} broken, head of {length} records of crossing "
+    report(env, f"link word of entry {head} in bank {bank} broken, head of its list of crossing "
                 f"{crossing % NUM_SLOTS}")
-    return length
 
 
-async def event_of(env, crossing, lost):
-    """Fires the trigger of ``crossing`` and checks that exactly ``lost`` of its records are left out."""
+async def event_of(env, crossing, exact=False):
+    """Fires the trigger of ``crossing`` and checks its missing records against the model's walk losses.
+
+    With ``exact`` the model must name exactly the records lost.
+    """
     bench = env.bench
     slot = crossing % NUM_SLOTS
     tag = await trigger_crossing(env, crossing, phase=2)
@@ -100,14 +102,23 @@ async def event_of(env, crossing, lost):
     # a register read brings the model up to date with every take
     await env.read(ADDRESS_ID)
     event = next(event for event in env.events.events if event.tag == tag)
-    delivered = sum(1 for word, _ in event.records if word.record & (NUM_SLOTS - 1) == slot)
-    admitted = sum(1 for take in env.takes if take.crossing == crossing and take.decision is Decision.ADMIT)
-    report(env, f"crossing {slot}: {delivered} of {admitted} admitted records sent, truncated "
-                f"{event.summary.truncated:#06x}, uncorrectable {int(event.summary.uncorrectable)}")
+    delivered = sorted((word.column, word.record) for word, _ in event.records
+                       if word.record & (NUM_SLOTS - 1) == slot)
+    admitted = sorted((take.column, take.record) for take in env.takes
+                      if take.crossing == crossing and take.decision is Decision.ADMIT)
+    missing = [key for key in admitted if key not in delivered]
+    behind, least = env.model.walk_losses(crossing)
+    report(env, f"crossing {slot}: {len(delivered)} of {len(admitted)} admitted records sent, model allows "
+                f"{least} to {len(behind)} lost, truncated {event.summary.truncated:#06x}, "
+                f"uncorrectable {int(event.summary.uncorrectable)}")
 
-    # records appended after the deposit sit ahead of the broken entry, the older ones of that bank are lost
-    bench.check(delivered == admitted - lost, f"crossing {slot}: {admitted - delivered} records left out, the "
-                                              f"broken lists held {lost}")
+    # records appended after the deposit sit ahead of the broken entry, only older ones can be lost
+    bench.check(all(key in behind for key in missing), f"crossing {slot}: records {missing} left out, the model "
+                                                       f"allows only {behind}")
+    bench.check(len(missing) >= least, f"crossing {slot}: {len(missing)} records left out, at least {least} "
+                                       f"broken entries held records")
+    if exact:
+        bench.check(least == len(behind), f"crossing {slot}: the model allows {least} to {len(behind)} lost records")
 
 
 async def wait_for_walk(env, crossing, latency):
@@ -119,17 +130,23 @@ async def wait_for_walk(env, crossing, latency):
 async def quarantine_one_bank(env, background, latency):
     bench = env.bench
 
-    # one list of the crossing loses its head link word
+    # one record alone in the crossing, so the model knows it is the record behind the broken link word
+    background.stop()
+    await bench.wait_until(env.columns.idle, 16 * PHASES, "background taken")
     target = env.crossings_since_reset(bench.cycle) + 1
-    await place_records(env, target)
+    await place_records(env, target, per_column=1, columns=TARGET_COLUMNS[:1])
     lists = bank_lists(env, target)
     bank = fullest_banks(lists, 1)[0]
-    lost = await break_list(env, target, bank, lists)
+    await break_list(env, target, bank, lists)
+
+    # later records sit ahead of the broken entry
+    background.start()
+    await place_records(env, target)
 
     # no records near the walk, so no decision depends on when the bank leaves service
     await wait_for_walk(env, target, latency)
     background.stop()
-    await event_of(env, target, lost)
+    await event_of(env, target, exact=True)
     await wait_quarantined(env, 1 << bank, 16 * PHASES)
     background.start()
     return bank
@@ -241,25 +258,25 @@ async def two_banks_quarantined(dut):
     mask = 1 << first | 1 << second
 
     # both banks lose the head of their list of the first crossing in one cycle
-    head, length = lists[first]
-    head_second, length_second = lists[second]
+    head, _ = lists[first]
+    head_second, _ = lists[second]
     deposit_link(env, first, head, target % NUM_SLOTS)
     deposit_link(env, second, head_second, target % NUM_SLOTS)
     await bench.cycles(1)
-    report(env, f"banks {first} and {second} broken at the heads of {length} and {length_second} records")
+    report(env, f"banks {first} and {second} broken at the heads of their lists")
     await wait_for_walk(env, target, latency)
     background.stop()
-    await event_of(env, target, length + length_second)
+    await event_of(env, target)
     await wait_quarantined(env, mask, 16 * PHASES)
     background.start()
 
     # a second fault in a bank that waits for its rebuild
     waiting = env.model.restore_window(first)[0] is None
     bench.check(waiting, f"bank {first} no longer waits for the expiry pointer")
-    lost_later = await break_list(env, later, first, lists_later)
+    await break_list(env, later, first, lists_later)
     await wait_for_walk(env, later, latency)
     background.stop()
-    await event_of(env, later, lost_later)
+    await event_of(env, later)
     background.start()
 
     # both come back on the schedule of the first quarantine

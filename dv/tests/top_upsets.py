@@ -1,8 +1,6 @@
-import math
-
 import cocotb
 
-from model import Decision
+from model import Decision, IdleOutcome
 from scenario import (
     ADDRESS_CORRECTED,
     ADDRESS_SCRUB_INTERVAL,
@@ -16,7 +14,7 @@ from scenario import (
     trigger_crossing,
 )
 from traffic import Traffic, random_payload
-from upsets import Upsets, flip, memory_handle, memory_names
+from upsets import Upsets, memory_handle, memory_names
 from words import CHANNEL_EVENT, NUM_COLUMNS, NUM_SLOTS, PHASES, record_stamp
 
 LIST_HEAD_LOW = 20
@@ -122,10 +120,9 @@ async def event_buffer_double_error(dut):
 
 IDLE_LATENCY = 100
 IDLE_RATE = 0.1
-# crossings ahead of the write pointer, inside the 410 slots that hold no crossing at latency 100
-IDLE_AHEAD = (360, 370, 380)
-AUDIT_AHEAD = 380
-IDLE_LIST_BANK = 2
+# crossings ahead of the write pointer, spread over the 410 slots that hold no crossing at latency 100
+IDLE_DEPOSITS = ((60, "drop"), (170, "drop"), (280, "list2"), (280, "count"), (390, "list2"), (390, "count"))
+AUDIT_AHEAD = 300
 AUDIT_COLUMN = 3
 AUDIT_QUOTA = 8
 AUDIT_LOST = 4
@@ -136,7 +133,6 @@ SLOT_MEMORIES = memory_names("list") + memory_names("count") + memory_names("dro
 PASS_COUNTER_W = 16
 # the walker writes a slot back three cycles after its grant
 WRITE_BACK_CYCLES = 4
-COUNTER_MAX = 0xFFFF
 # the audit compares the usage sums within about 21 cycles of the last slot
 AUDIT_TAIL_CYCLES = 64
 
@@ -155,47 +151,63 @@ def slot_words(env, slot):
     return {memory: int(memory_handle(env.dut, memory, slot).value) for memory in SLOT_MEMORIES}
 
 
-def note_unused_slot_upset(env):
-    # the model places a slot upset in the next crossing that uses the slot, which the walker has cleared by
-    # then, so only the range of the index counter is opened
-    def tell(time):
-        env.model.counters[ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX].add(time, math.inf, 0, COUNTER_MAX)
-
-    env.post(env.bench.cycle, tell)
-
-
-async def deposit_unused(env, slot, memory, low):
+async def deposit_unused(env, upsets, slot, memory, low):
     """Puts a double error into one codeword of a slot that holds no crossing, returns the deposits lost to a race.
 
     A deposit that lands between the walker's read of the slot and its zero write is wiped without being counted,
-    so it is made again.
+    so it is made again. The model hears of every deposit.
     """
     bench = env.bench
     handle = memory_handle(env.dut, memory, slot)
     bench.check(int(handle.value) == 0, f"{memory}[{slot}] = {int(handle.value):#x} in a slot that holds no crossing")
-    note_unused_slot_upset(env)
     raced = 0
     while True:
-        deposited = []
-        bench.actions.append(lambda: deposited.append(flip(handle, (low, low + 1))))
+        upsets.double_in_data(memory, slot, low=low)
+        await bench.cycles(1)
+        deposited = int(handle.value)
         await bench.cycles(WRITE_BACK_CYCLES)
-        if int(handle.value) == deposited[0]:
+        if int(handle.value) == deposited:
             return raced
         raced += 1
 
 
-async def use_slots(env, crossings, tags):
-    """Records of the user columns for every crossing as it opens, then one trigger on each."""
+class SlotWatch:
+    """Words of each target slot in phase 1 of its crossing, before the first admission can write it.
+
+    A zero write presented by the last cycle before the crossing opens lands at the latest in phase 0.
+    """
+
+    def __init__(self, env, crossings):
+        self.env = env
+        self.waiting = set(crossings)
+        self.words = {}
+        env.bench.cycle_hooks.append(self._tick)
+
+    def _tick(self):
+        bench = self.env.bench
+        if bench.in_reset or bench.phase != 1:
+            return
+        opening = self.env.crossings_since_reset(bench.cycle)
+        if opening in self.waiting:
+            self.waiting.discard(opening)
+            self.words[opening] = slot_words(self.env, opening % NUM_SLOTS)
+
+
+async def use_slot(env, crossing, tags):
+    """Records of the user columns for the crossing as it opens, then one trigger on it."""
     bench = env.bench
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= crossing,
+                           (crossing - env.crossings_since_reset(bench.cycle) + 1) * PHASES,
+                           f"crossing {crossing % NUM_SLOTS} open")
+    for column in USER_COLUMNS:
+        for _ in range(USER_RECORDS):
+            env.columns.send(column, random_payload(env.random))
+    tags[crossing] = await trigger_crossing(env, crossing, phase=2)
+
+
+def use_slots(env, crossings, tags):
     for crossing in crossings:
-        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= crossing,
-                               (crossing - env.crossings_since_reset(bench.cycle) + 1) * PHASES,
-                               f"crossing {crossing % NUM_SLOTS} open")
-        for column in USER_COLUMNS:
-            for _ in range(USER_RECORDS):
-                env.columns.send(column, random_payload(env.random))
-    for crossing in crossings:
-        tags[crossing] = await trigger_crossing(env, crossing, phase=2)
+        cocotb.start_soon(use_slot(env, crossing, tags))
 
 
 def unused_slot_problems(env, crossing, tag):
@@ -223,6 +235,14 @@ def unused_slot_problems(env, crossing, tag):
     return problems
 
 
+def idle_outcomes(env):
+    """Outcome the model gave each deposit into a slot that held no crossing, by crossing and memory."""
+    outcomes = {}
+    for deposit in env.model.idle_deposits:
+        outcomes.setdefault((deposit.crossing, deposit.memory), set()).add(deposit.outcome)
+    return outcomes
+
+
 @cocotb.test()
 async def idle_slot_double_error(dut):
     env = await started(dut, "idle_slot_double_error", 40000, latency=IDLE_LATENCY, window=1,
@@ -231,8 +251,6 @@ async def idle_slot_double_error(dut):
     upsets = Upsets(env)
     await env.write(ADDRESS_SCRUB_INTERVAL, 0)
     cocotb.start_soon(env.poll_status(1))
-    env.expect_unpredictable([ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX],
-                             "the walker, the reader and the release read the live slot with bad column counts")
     rates = [IDLE_RATE] * NUM_COLUMNS
     rates[AUDIT_COLUMN] = 0.0
     traffic = Traffic(env, rates)
@@ -240,32 +258,28 @@ async def idle_slot_double_error(dut):
     await bench.wait_crossings(4)
     tags = {}
 
-    # bad list and column-count codewords in three slots well ahead of the write pointer
+    # bad drop, list and column-count codewords in slots that hold no crossing, near and far from the write pointer
     now = env.crossings_since_reset(bench.cycle)
-    targets = [now + ahead for ahead in IDLE_AHEAD]
-    deposits = [(targets[0], f"list{IDLE_LIST_BANK}"), (targets[1], "count"), (targets[2], f"list{IDLE_LIST_BANK}"),
-                (targets[2], "count")]
+    deposits = [(now + ahead, memory) for ahead, memory in IDLE_DEPOSITS]
+    targets = sorted({crossing for crossing, _ in deposits})
+    watch = SlotWatch(env, targets)
     counted_before = (await env.read(ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX)).read_data
-    first_passes = index_passes(dut)
     raced = 0
     for crossing, memory in deposits:
         low = LIST_HEAD_LOW if memory.startswith("list") else 0
-        raced += await deposit_unused(env, crossing % NUM_SLOTS, memory, low)
-    cocotb.start_soon(use_slots(env, targets, tags))
+        raced += await deposit_unused(env, upsets, crossing % NUM_SLOTS, memory, low)
+    first_passes = index_passes(dut)
+    use_slots(env, targets, tags)
 
-    # two walker passes later the slots hold zeros, before the write pointer gets there
+    # two passes later the walker has read every deposit at least once
     await passes_since(env, first_passes, 2, "two index walker passes after the deposits")
-    for crossing in targets:
-        words = slot_words(env, crossing % NUM_SLOTS)
-        bench.check(all(value == 0 for value in words.values()), f"slot {crossing % NUM_SLOTS} after the walker: "
-                    + ", ".join(f"{memory} {value:#x}" for memory, value in words.items() if value))
-    bench.check(env.crossings_since_reset(bench.cycle) < targets[0], "the write pointer reached the slots first")
     counted = (await env.read(ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX)).read_data - counted_before
     report(env, f"{len(deposits)} codewords with double errors in slots "
                 f"{sorted({crossing % NUM_SLOTS for crossing, _ in deposits})}, UNCORRECTABLE[8] counted {counted}, "
                 f"{raced} deposits repeated after a race with the walker")
-    bench.check(len(deposits) <= counted <= len(deposits) + raced,
-                f"UNCORRECTABLE[8] counted {counted} for {len(deposits)} deposits read once each")
+    bench.check(counted >= len(deposits), f"UNCORRECTABLE[8] counted {counted} for {len(deposits)} deposits")
+    env.expect_unpredictable([ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX],
+                             "the walker, the reader and the release read the live slot with bad column counts")
 
     # usage of the audit column lost with the bad column counts of a live slot
     live = env.crossings_since_reset(bench.cycle) + 2
@@ -282,9 +296,9 @@ async def idle_slot_double_error(dut):
 
     # a bad column-count codeword in a slot that holds no crossing must not hold off the reload
     later = env.crossings_since_reset(bench.cycle) + AUDIT_AHEAD
-    await deposit_unused(env, later % NUM_SLOTS, "count", 0)
-    deposit_passes = index_passes(dut)
-    cocotb.start_soon(use_slots(env, [later], tags))
+    watch.waiting.add(later)
+    await deposit_unused(env, upsets, later % NUM_SLOTS, "count", 0)
+    use_slots(env, [later], tags)
     await passes_since(env, released_passes, 2, "end of the first pass after the release")
     await bench.cycles(AUDIT_TAIL_CYCLES)
     before = (await env.read(refused_address(AUDIT_COLUMN))).read_data
@@ -304,22 +318,40 @@ async def idle_slot_double_error(dut):
     bench.check(len(flood) == AUDIT_QUOTA + 1, f"{len(flood)} takes of column {AUDIT_COLUMN} seen by the model")
     for position, take in enumerate(flood):
         env.model.resolve(take, position < AUDIT_QUOTA)
-    await passes_since(env, deposit_passes, 2, "two index walker passes after the last deposit")
-    words = slot_words(env, later % NUM_SLOTS)
-    bench.check(all(value == 0 for value in words.values()), f"slot {later % NUM_SLOTS} not cleared by the walker")
-    bench.check(env.crossings_since_reset(bench.cycle) < later, "the write pointer reached the last slot first")
 
     # records and triggers use every slot
     await bench.wait_until(lambda: all(crossing in tags for crossing in targets + [later]),
-                           (AUDIT_AHEAD + IDLE_LATENCY + 8) * PHASES, "triggers on the cleared slots")
+                           (AUDIT_AHEAD + IDLE_LATENCY + 8) * PHASES, "triggers on the used slots")
     await bench.wait_crossings(4)
     traffic.stop()
     await env.drain(8000)
+
+    # a deposit that the model shows the walker reached first must have left zeros
+    outcomes = idle_outcomes(env)
     problems = []
-    for crossing in targets + [later]:
+    zeroed = set()
+    for crossing, memory in deposits + [(later, "count")]:
+        seen = outcomes.get((crossing, memory), set())
+        slot = crossing % NUM_SLOTS
+        if not seen or None in seen:
+            problems.append(f"{memory}[{slot}]: the model gave no outcome")
+            continue
+        if seen == {IdleOutcome.ZEROED}:
+            zeroed.add((crossing, memory))
+            words = watch.words.get(crossing)
+            if words is None or any(words.values()):
+                problems.append(f"slot {slot} before crossing {slot} opened: {words}")
+    for crossing in sorted({crossing for crossing, _ in zeroed}):
         problems += unused_slot_problems(env, crossing, tags[crossing])
+    report(env, "model outcomes: " + ", ".join(f"{memory}[{crossing % NUM_SLOTS}] "
+                                               + "/".join(sorted(item.value for item in seen))
+                                               for (crossing, memory), seen in sorted(outcomes.items())))
     status = (await env.read(ADDRESS_STATUS)).read_data
     report(env, f"{len(env.events.events)} events, STATUS {status:#x}, banks ever quarantined {env.ever_quarantined:#x}")
     bench.check(not problems, f"{len(problems)} problems, first {problems[:4]}")
-    bench.check(env.ever_quarantined == 0, f"banks {env.ever_quarantined:#x} quarantined")
+    kinds = {memory.rstrip("0123456789") for _, memory in zeroed}
+    bench.check({"list", "count"} <= kinds, f"the model shows the walker first only for {sorted(kinds)} deposits")
+    open_lists = any(memory.startswith("list") and (crossing, memory) not in zeroed for crossing, memory in deposits)
+    if not open_lists:
+        bench.check(env.ever_quarantined == 0, f"banks {env.ever_quarantined:#x} quarantined")
     await env.finish()
