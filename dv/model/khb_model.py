@@ -148,6 +148,11 @@ LEAVE_REACH = 2
 REBUILD_CYCLES = BANK_DEPTH
 REBUILD_LIMIT = BANK_DEPTH + 2 * PHASES
 AUDIT_PASSES = 2
+RECOUNT_CYCLES = 16
+SHARED_READ_LAG = (1, 2)
+PREFETCH_DEPTH = 2
+PREFETCH_SETTLE = PHASES
+UPSET_COUNTERS = 11
 
 ID_VALUE = 0x4B484201
 
@@ -273,6 +278,7 @@ class IdleDeposit:
     crossing: int
     outcome: IdleOutcome | None
     pulse: list | None = field(default=None, repr=False, compare=False)
+    above_reserve: bool = field(default=False, repr=False, compare=False)
 
 
 @dataclass
@@ -519,6 +525,10 @@ class KhbModel:
         self.list_causes = []
         self.repairs = []
         self.passes_monitored = False
+        self.recounts = []
+        self.relaxed_takes = []
+        self.admitted_since_ready = 0
+        self.prefetched_deposits = []
         self.index_passes = []
         self.idle_deposits = []
         self.takes = []
@@ -629,6 +639,11 @@ class KhbModel:
 
     def _capacity(self, cycle: int):
         """Lowest and highest pool capacity that a take in ``cycle`` can meet."""
+        certain, possible = self._banks_out(cycle)
+        return max(0, POOL - BANK_DEPTH * possible), max(0, POOL - BANK_DEPTH * certain)
+
+    def _banks_out(self, cycle: int):
+        """Fewest and most banks out of service for a take in ``cycle``."""
         certain = 0
         possible = 0
         for changes in self.service_changes:
@@ -641,7 +656,34 @@ class KhbModel:
                     out_high = out_high or out
             certain += out_low
             possible += out_high
-        return POOL - BANK_DEPTH * possible, POOL - BANK_DEPTH * certain
+        return certain, possible
+
+    def _free_entry(self, cycle: int, usage_high) -> tuple:
+        """Whether a bank in service surely and possibly has a free entry for a take in ``cycle``.
+
+        An entry of a bank in service is either free or in a list, so one is free while the usage of all
+        columns and the records of the crossing released last stay below the entries in service.
+        """
+        certain_out, possible_out = self._banks_out(cycle)
+        if certain_out == NUM_BANKS:
+            return False, False
+        released = 0
+        for crossing in (self.next_late - 1, self.next_early - 1):
+            slot = self.slots.get(crossing)
+            if slot is not None:
+                released = max(released, sum(slot.count_high))
+        held = sum(usage_high) + released
+        return held < BANK_DEPTH * (NUM_BANKS - possible_out), True
+
+    def _shared_trust(self, decided: int) -> tuple:
+        """Whether the shared count is surely and possibly trusted in decision cycle ``decided``."""
+        certain = possible = True
+        for first, last in self.recounts:
+            if first[1] <= decided <= last[0]:
+                certain = possible = False
+            elif first[0] <= decided <= last[1]:
+                certain = False
+        return certain, possible
 
     def _leaving(self, cycle: int) -> bool:
         """A bank may have left service just after a take in ``cycle``."""
@@ -953,10 +995,16 @@ class KhbModel:
         capacity_low, capacity_high = self._capacity(cycle)
         usage_low = [self.total_low[c] - self.gone_low[c] for c in range(NUM_COLUMNS)]
         usage_high = [self.total_high[c] - self.gone_high[c] for c in range(NUM_COLUMNS)]
+        trusted, maybe_trusted = self._shared_trust(cycle + USAGE_DEPTH[0])
         loose = _admit(column, usage_low, slot.count_low[column], config.quota[column], config.threshold,
-                       capacity_high)
+                       capacity_high, maybe_trusted)
         tight = _admit(column, usage_high, slot.count_high[column], config.quota[column], config.threshold,
-                       capacity_low)
+                       capacity_low, trusted)
+        free, maybe_free = self._free_entry(cycle, usage_high)
+        if not maybe_free:
+            loose = tight = "no bank in service"
+        elif not free and tight is None:
+            tight = "no free entry in the banks in service"
         if slot.count_bad:
             loose = tight = "uncorrectable counts"
         elif slot.list_bad and tight is None:
@@ -968,6 +1016,8 @@ class KhbModel:
 
         bit = 1 << column
         refused = self.counters[ADDRESS_REFUSED + 4 * column]
+        if tight is None or loose is None:
+            self.admitted_since_ready += 1
         if tight is None:
             decision = Decision.ADMIT
             slot.count_low[column] += 1
@@ -989,6 +1039,7 @@ class KhbModel:
             slot.drop_may |= bit
         reasons = tuple(reason for reason in (loose, tight) if reason)
         result = Take(Time.at(cycle), column, record, decision, target, reasons)
+        result.above_reserve = usage_high[column] >= RESERVE
         if decision is Decision.EITHER:
             result.pulse = refused.add(cycle + DECISION_DELAY, cycle + COUNT_DELAY, 0, 1)
             slot.optional_takes.append(result)
@@ -1261,13 +1312,13 @@ class KhbModel:
             return None if bound == INFINITY else bound + EXPIRY_DELAY
         return None
 
-    def _relax_takes(self, first: int, last: int) -> list:
+    def _relax_takes(self, first: int, last: int, chosen=None, reason="bank left service") -> list:
         relaxed = []
         for take in reversed(self.takes):
             cycle = take.time.cycle
             if cycle < first:
                 break
-            if cycle > last or take.decision is not Decision.ADMIT:
+            if cycle > last or take.decision is not Decision.ADMIT or chosen is not None and not chosen(take):
                 continue
             slot = self.slots[take.crossing]
             column = take.column
@@ -1281,7 +1332,7 @@ class KhbModel:
                 self.gone_low[column] -= 1
             slot.drop_may |= 1 << column
             take.decision = Decision.EITHER
-            take.reasons = take.reasons + ("bank left service",)
+            take.reasons = take.reasons + (reason,)
             take.pulse = self.counters[ADDRESS_REFUSED + 4 * column].add(cycle + DECISION_DELAY,
                                                                          cycle + COUNT_DELAY, 0, 1)
             relaxed.append(take)
@@ -1332,8 +1383,18 @@ class KhbModel:
         if name == "timebase":
             self.counters[ADDRESS_POINTER_DISAGREEMENTS].add(cycle, cycle + COUNTER_LAG)
             return
+        sources["shared"] = UPSET_COUNTERS
         source = sources[name]
         address = ADDRESS_UNCORRECTABLE if double else ADDRESS_CORRECTED
+        if name == "shared":
+            self._shared_upset(cycle, double)
+            return
+        if double and name == "link" and slot is None and self._prefetched(cycle, bank, index):
+            # nothing reads the link word of a prefetched entry but the link walker, and its append rewrites it
+            self.prefetched_deposits.append((cycle, memory, index))
+            if self.scrubber:
+                self.counters[address + 4 * source].add(cycle, INFINITY, 0, COUNTER_MAX)
+            return
         if double and self.scrubber and name in ("list", "count", "drop") and self._idle_slot(cycle, index):
             self._idle_deposit(cycle, name, bank, index)
             return
@@ -1357,6 +1418,36 @@ class KhbModel:
             self.relax_data = True
         elif name == "trigger_queue":
             self.relax_header = True
+
+    def _shared_upset(self, cycle: int, double: bool) -> None:
+        # the codeword is read in one of the next cycles, and a double error untrusts it until the recount ends
+        first = (cycle + SHARED_READ_LAG[0], cycle + SHARED_READ_LAG[1])
+        if not double:
+            self.counters[ADDRESS_CORRECTED + 4 * UPSET_COUNTERS].add(first[0], first[1] + COUNTER_LAG)
+            return
+        self.counters[ADDRESS_UNCORRECTABLE + 4 * UPSET_COUNTERS].add(first[0], first[1] + COUNTER_LAG)
+        self.recounts.append((first, (first[0] + RECOUNT_CYCLES, first[1] + RECOUNT_CYCLES)))
+
+        # takes already given to the model may be decided in the window
+        early = first[0] - USAGE_DEPTH[0]
+        for take in self._relax_takes(early, cycle, lambda take: take.above_reserve, "shared count recounted"):
+            self.relaxed_takes.append(take)
+
+    def _prefetched(self, cycle: int, bank: int, entry: int) -> bool:
+        """Entry is surely in the prefetch of ``bank``: the relink sweep after reset put entries 0 and 1 there
+        and no record has been placed since."""
+        if self.ready_cycle is None or cycle < self.ready_cycle + PREFETCH_SETTLE:
+            return False
+        if self.admitted_since_ready or self.quarantined or self.quarantine_may:
+            return False
+        return entry < PREFETCH_DEPTH
+
+    def shared_count(self, time) -> Range:
+        """Sum over the columns of usage above the reserve, as the shared count must hold it once trusted."""
+        self._cycle(time)
+        low = sum(max(0, self.total_low[c] - self.gone_high[c] - RESERVE) for c in range(NUM_COLUMNS))
+        high = sum(max(0, self.total_high[c] - self.gone_low[c] - RESERVE) for c in range(NUM_COLUMNS))
+        return Range(low, high)
 
     def _mark_bad(self, crossing: int, name: str, bank: int | None) -> None:
         target = self._slot(crossing)
@@ -1999,7 +2090,7 @@ class KhbModel:
 COLUMN_GRANT_CYCLES = 4
 
 
-def _admit(column, usage, slot_count, quota, threshold, capacity):
+def _admit(column, usage, slot_count, quota, threshold, capacity, trusted=True):
     """None when the record is admitted, else the name of the failed test."""
     if slot_count >= SLOT_COUNT_CAP:
         return "count cap"
@@ -2007,6 +2098,8 @@ def _admit(column, usage, slot_count, quota, threshold, capacity):
         return "quota"
     if usage[column] < RESERVE:
         return None
+    if not trusted:
+        return "shared count recounted"
     shared = sum(max(0, value - RESERVE) for value in usage)
     if shared >= capacity:
         return "pool"

@@ -166,10 +166,11 @@ def test_reserve_against_full_pool():
     assert decisions[:975] == [Decision.ADMIT] * 975
     assert decisions[975] == Decision.REFUSE
 
-    # pool 0: every shared entry is over capacity, reserves still hold
+    # pool 0: every shared entry is over capacity, and a reserve holds only while the 975 + k entries in
+    # lists leave the last bank a free entry, so from the 50th record of column 1 it may be full
     model.bank_quarantined(Time(last.crossing + 1, 0), 1)
     decisions, last = fill(model, 1, 66, first_crossing=last.crossing + 2)
-    assert decisions == [Decision.ADMIT] * 64 + [Decision.REFUSE] * 2
+    assert decisions == [Decision.ADMIT] * 49 + [Decision.EITHER] * 17
     decisions, last = fill(model, 0, 1, first_crossing=last.crossing + 1)
     assert decisions == [Decision.REFUSE]
 
@@ -1087,3 +1088,88 @@ def test_two_broken_lists_lose_two_records(columns, truncated, problem):
         assert problems == []
     else:
         assert any(problem in text for text in problems), problems
+
+
+# counter upsets, banks out of service and prefetched entries
+
+def shared_model():
+    # column 0 holds 70 entries, six above its reserve, when the shared count turns uncorrectable at the end of
+    # cycle 160: it is read in 161 or 162 and recounted up to 177 or 178
+    model = fresh(latency=500)
+    decisions, _ = fill(model, 0, 70)
+    assert decisions == [Decision.ADMIT] * 70
+    model.send(Time(19, 7), 0, record(1, 19))
+    before = model.take(Time(19, 7), 0)
+    assert before.decision == Decision.ADMIT
+    model.upset(Time(20, 0), "shared", 0, [0, 1])
+    assert before.decision == Decision.EITHER and model.relaxed_takes == [before]
+    return model
+
+
+@pytest.mark.parametrize("time, column, decision", [
+    (Time(20, 0), 0, Decision.REFUSE),
+    (Time(20, 4), 1, Decision.ADMIT),
+    (Time(21, 7), 0, Decision.REFUSE),
+    (Time(22, 0), 0, Decision.EITHER),
+    (Time(22, 1), 0, Decision.ADMIT),
+])
+def test_shared_count_recount_refuses_above_reserve(time, column, decision):
+    model = shared_model()
+    model.send(time, column, record(2, time.crossing))
+    assert model.take(time, column).decision == decision
+
+
+def test_shared_count_upset_counts_once():
+    model = shared_model()
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(20, 1)) == Range(0, 1)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(22, 0)) == Range(1, 1)
+    assert model.shared_count(Time(23, 0)) == Range(6, 7)
+
+
+def banks_out_model():
+    model = fresh(latency=500)
+    for bank in (1, 2, 3):
+        model.upset(Time(0, 1), f"link{bank}", 5, [0, 1])
+    for bank in (1, 2, 3):
+        model.bank_quarantined(Time(0, 2 + bank), bank)
+    return model
+
+
+def test_last_bank_takes_reserves_only():
+    # pool capacity 0 with three banks out: column 0 gets its reserve of 64 and no more
+    model = banks_out_model()
+    decisions, last = fill(model, 0, 66)
+    assert decisions == [Decision.ADMIT] * 64 + [Decision.REFUSE] * 2
+    assert model.errors == []
+
+
+def test_no_bank_in_service_refuses_everything():
+    model = banks_out_model()
+    model.upset(Time(1, 0), "link0", 5, [0, 1])
+    model.bank_quarantined(Time(1, 1), 0)
+    decisions, last = fill(model, 2, 3, first_crossing=2)
+    assert decisions == [Decision.REFUSE] * 3
+    model.send(Time(4, 0), 3, record(1, 511))
+    assert model.take(Time(4, 0), 3).decision == Decision.LATE
+    assert model.counter(ADDRESS_REFUSED + 4 * 2, Time(6, 0)) == Range(3, 3)
+
+
+@pytest.mark.parametrize("scrubber, entry, taken, quarantine_allowed", [
+    (True, 0, False, False),
+    (True, 1, False, False),
+    (True, 2, False, True),
+    (True, 0, True, True),
+    (False, 1, False, False),
+])
+def test_prefetched_link_word(scrubber, entry, taken, quarantine_allowed):
+    # after the sweep at reset the prefetch of every bank holds entries 0 and 1 until a record is placed
+    model = KhbModel(scrubber=scrubber)
+    model.ready(Time(0, 0))
+    if taken:
+        model.send(Time(1, 0), 4, record(1, 1))
+        assert model.take(Time(1, 0), 4).decision == Decision.ADMIT
+    model.upset(Time(2, 0), "link2", entry, [0, 1])
+    model.bank_quarantined(Time(3, 0), 2, since=Time(2, 1))
+    assert (model.errors == []) == quarantine_allowed
+    expected = Range(0, 0xFFFF) if scrubber or quarantine_allowed else Range(0, 0)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 6, Time(4, 0)) == expected

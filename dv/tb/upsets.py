@@ -11,6 +11,8 @@ def memory_handle(dut, memory, index):
         return dut.u_index.u_drop_ram.memory[index]
     if memory == "event_buffer":
         return dut.u_matcher.u_event_ram.memory[index]
+    if memory == "shared":
+        return dut.u_admission.u_usage.u_shared.stored
     raise ValueError(memory)
 
 
@@ -18,6 +20,7 @@ UPSET_DATA0 = 0
 UPSET_LINK0 = 4
 UPSET_INDEX = 8
 UPSET_EVENT_BUFFER = 9
+UPSET_COUNTERS = 11
 
 
 def upset_source(memory):
@@ -29,6 +32,8 @@ def upset_source(memory):
         return UPSET_INDEX
     if memory == "event_buffer":
         return UPSET_EVENT_BUFFER
+    if memory == "shared":
+        return UPSET_COUNTERS
     raise ValueError(memory)
 
 
@@ -173,7 +178,8 @@ class Hsiao:
 
 
 # protected memories, with data width and depth
-MEMORY_SHAPES = {"data": (40, 1024), "link": (14, 1024), "list": (30, 512), "count": (96, 512), "drop": (16, 512)}
+MEMORY_SHAPES = {"data": (40, 1024), "link": (14, 1024), "list": (30, 512), "count": (96, 512), "drop": (16, 512),
+                 "shared": (13, 1)}
 NUM_BANKS = 4
 LIST_FIELD_W = 10
 LINK_COLUMN_W = 4

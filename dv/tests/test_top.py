@@ -65,6 +65,10 @@ CASES = [
     ("top_quarantine", "reset_during_rebuild"),
     ("top_quarantine", "audit_repairs_usage"),
     ("top_quarantine", "quarantine_until_reset"),
+    ("top_quarantine", "shared_count_double_error"),
+    ("top_quarantine", "shared_count_double_error_lite"),
+    ("top_quarantine", "last_bank_in_service"),
+    ("top_upsets", "prefetched_link_double_error"),
     # pointer copies
     ("top_pointers", "pointer_copies"),
 ]
@@ -81,6 +85,8 @@ ONLY = {
     "upset_target": (("default",), "the target needs the scrubber and the pointer copies of the default build"),
     "upset_target_lite": (("lite",), "flips accumulate with no scrubber, in memories only"),
     "pointer_copies": (("default",), "the lite build has one copy of each triplicated register, so none is outvoted"),
+    "shared_count_double_error": (("default",), "the lite build runs the same recount as shared_count_double_error_lite"),
+    "shared_count_double_error_lite": (("lite",), "the default build runs the same recount as shared_count_double_error"),
 }
 
 # expected failures by (variant or "*", testcase), the reason names the open case

@@ -8,13 +8,14 @@ from scenario import (
     ADDRESS_STATUS,
     ADDRESS_UNCORRECTABLE,
     UPSET_INDEX,
+    read_counters,
     refused_address,
     report,
     started,
     trigger_crossing,
 )
-from traffic import Traffic, random_payload
-from upsets import Upsets, flip, memory_handle, upset_source
+from traffic import Traffic, random_payload, uniform_rates
+from upsets import DOUBLE, Upsets, code_of, flip, memory_handle, upset_source
 from words import NUM_COLUMNS, NUM_SLOTS, PHASES
 
 NUM_BANKS = 4
@@ -406,4 +407,230 @@ async def quarantine_until_reset(dut):
     await bench.wait_ready(4000)
     status = (await env.read(ADDRESS_STATUS)).read_data
     bench.check(status >> 4 & 0xF == 0, f"STATUS {status:#x} after reset")
+    await env.finish()
+
+
+# shared count upset
+
+SHARED_LATENCY = 500
+# crossings of the loss traffic before the deposit, so that every column holds about 100 entries
+SHARED_WARM = 400
+SHARED_WINDOW = 4
+COUNTERS_SOURCE = 11
+SHARED_DATA_BITS = (3, 4)
+# the recount ends 17 cycles after the codeword is first read, and a decision comes two cycles after its take
+RECOUNT_REACH = 24
+SHARED_SAMPLE_PHASE = 4
+
+
+class SharedSampler:
+    """Compares the stored shared count with the model's sum in phase 4 of quiet crossings.
+
+    Release returns the last column group by phase 3, and nothing is taken while the sampler runs.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.enabled = False
+        self.samples = []
+        self.problems = []
+        env.bench.cycle_hooks.append(self._tick)
+
+    def _tick(self):
+        env = self.env
+        bench = env.bench
+        if not self.enabled or bench.in_reset or bench.phase != SHARED_SAMPLE_PHASE:
+            return
+        status, value, _ = code_of("shared").decode(int(memory_handle(env.dut, "shared", 0).value))
+        env.post(bench.cycle, self._compare, status, value)
+
+    def _compare(self, time, status, value):
+        expected = self.env.model.shared_count(time)
+        self.samples.append((time, value, expected))
+        if status == DOUBLE or value not in expected:
+            self.problems.append(f"cycle {time}: shared count {value} (uncorrectable {status == DOUBLE}), "
+                                 f"model {expected.low}..{expected.high}")
+
+
+async def shared_count_upset(dut, name):
+    env = await started(dut, name, (SHARED_WARM + SHARED_LATENCY + 400) * PHASES + 2000, latency=SHARED_LATENCY,
+                        window=SHARED_WINDOW)
+    bench = env.bench
+    upsets = Upsets(env)
+    traffic = Traffic(env, uniform_rates(4.0))
+    sampler = SharedSampler(env)
+    traffic.start()
+    await bench.wait_crossings(SHARED_WARM)
+
+    # one record of every column in flight, so that admission decides above the reserve through the recount
+    before = await read_counters(env, [ADDRESS_UNCORRECTABLE + 4 * COUNTERS_SOURCE])
+    await bench.wait_phase(6)
+    for column in range(NUM_COLUMNS):
+        env.columns.send(column, random_payload(env.random))
+    await bench.wait_phase(1)
+    target = env.crossings_since_reset(bench.cycle)
+    deposit_cycle = bench.cycle
+    first_take = len(env.takes)
+    upsets.double_in_data("shared", 0, low=SHARED_DATA_BITS[0])
+    await bench.wait_crossings(6)
+
+    # the error is counted once and every decision after the recount is exact again
+    after = await read_counters(env, [ADDRESS_UNCORRECTABLE + 4 * COUNTERS_SOURCE])
+    counted = after[ADDRESS_UNCORRECTABLE + 4 * COUNTERS_SOURCE] - before[ADDRESS_UNCORRECTABLE + 4 * COUNTERS_SOURCE]
+    for column in range(NUM_COLUMNS):
+        await env.read(refused_address(column))
+    window = [take for take in env.takes[first_take:] if take.time.cycle <= env.now(deposit_cycle) + RECOUNT_REACH]
+    later = [take for take in env.takes[first_take:] if take.time.cycle > env.now(deposit_cycle) + RECOUNT_REACH]
+    recounted = [take for take in window if "shared count recounted" in take.reasons]
+    refused = sum(1 for take in recounted if take.decision is Decision.REFUSE)
+    report(env, f"double error in the shared count in crossing {target % NUM_SLOTS}: UNCORRECTABLE[11] counted "
+                f"{counted}, {len(window)} records taken up to the end of the recount, {len(recounted)} above the "
+                f"reserve in its reach, {refused} of them refused")
+    bench.check(counted == 1, f"UNCORRECTABLE[11] counted {counted}")
+    bench.check(refused >= 1, "no record above the reserve was refused during the recount")
+    stale = [take for take in later if "shared count recounted" in take.reasons]
+    bench.check(not stale, f"{len(stale)} decisions after the recount depend on it, first {stale[:1]}")
+
+    # the recounted shared count is the model's sum whenever admission is quiet
+    traffic.stop()
+    await bench.wait_until(env.columns.idle, 16 * PHASES, "records taken")
+    await bench.wait_crossings(1)
+    sampler.enabled = True
+    await bench.wait_crossings(4)
+    sampler.enabled = False
+    report(env, f"shared count sampled {len(sampler.samples)} times after the recount, last "
+                f"{sampler.samples[-1][1] if sampler.samples else None}")
+    bench.check(sampler.samples and not sampler.problems, f"shared count samples: {sampler.problems[:3]}")
+
+    # the crossings of the recount are triggered, and the events show the refusals
+    traffic.start()
+    await trigger_crossing(env, target - 1, phase=2)
+    await bench.wait_crossings(SHARED_WINDOW + 2)
+    traffic.stop()
+    await env.drain(20000)
+    await env.finish()
+
+
+@cocotb.test()
+async def shared_count_double_error(dut):
+    await shared_count_upset(dut, "shared_count_double_error")
+
+
+@cocotb.test()
+async def shared_count_double_error_lite(dut):
+    await shared_count_upset(dut, "shared_count_double_error_lite")
+
+
+# banks out of service
+
+OUT_LATENCY = 20
+OUT_FLOOD_CROSSINGS = 8
+OUT_TRIGGERED = (1, 5)
+
+
+async def quiet(env):
+    await env.bench.wait_until(env.columns.idle, (OUT_LATENCY + 64) * PHASES, "records taken")
+    await env.bench.cycles(2 * PHASES)
+
+
+async def flood_every_column(env, what):
+    """Every column sends a record in every crossing for a few crossings, and two of them are triggered."""
+    bench = env.bench
+    traffic = Traffic(env, [0.0] * NUM_COLUMNS)
+    for column in range(NUM_COLUMNS):
+        traffic.every_crossing(column, 1)
+    first_take = len(env.takes)
+    first = env.crossings_since_reset(bench.cycle) + 1
+    traffic.start()
+    await bench.wait_crossings(OUT_FLOOD_CROSSINGS)
+    traffic.stop()
+    for offset in OUT_TRIGGERED:
+        await trigger_crossing(env, first + offset, phase=2)
+    await quiet(env)
+    for column in range(NUM_COLUMNS):
+        await env.read(refused_address(column))
+    takes = env.takes[first_take:]
+    counts = {decision: sum(1 for take in takes if take.decision is decision) for decision in Decision}
+    report(env, f"{what}: {sum(traffic.offered)} records offered, model admits {counts[Decision.ADMIT]}, refuses "
+                f"{counts[Decision.REFUSE]}, late {counts[Decision.LATE]}, open {counts[Decision.EITHER]}")
+    return takes
+
+
+async def quarantine_banks(env, banks_wanted, least_banks):
+    """Breaks the head link word of ``banks_wanted`` lists of one crossing and waits for the quarantines."""
+    bench = env.bench
+    target = env.crossings_since_reset(bench.cycle) + 1
+    await place_records(env, target, per_column=1, columns=TARGET_COLUMNS[:1])
+    lists = bank_lists(env, target)
+    banks = fullest_banks(lists, banks_wanted)
+    if len(banks) < least_banks:
+        await place_records(env, target)
+        lists = bank_lists(env, target)
+        banks = fullest_banks(lists, banks_wanted)
+    bench.check(len(banks) >= least_banks, f"crossing {target % NUM_SLOTS} has records in banks {banks} only")
+    for bank in banks:
+        deposit_link(env, bank, lists[bank][0], target % NUM_SLOTS)
+    await bench.cycles(1)
+    report(env, f"head link words of banks {banks} broken in crossing {target % NUM_SLOTS}")
+    await place_records(env, target)
+    await wait_for_walk(env, target, OUT_LATENCY)
+    await event_of(env, target, exact=len(banks) == 1)
+    mask = sum(1 << bank for bank in banks)
+    await wait_quarantined(env, mask, 16 * PHASES)
+    return banks
+
+
+@cocotb.test()
+async def last_bank_in_service(dut):
+    env = await started(dut, "last_bank_in_service", 60000, latency=OUT_LATENCY, window=1)
+    bench = env.bench
+    env.expect_unpredictable(link_addresses(),
+                             "every read of a broken link word counts, and the reads follow the design's walks")
+    cocotb.start_soon(env.poll_status(1))
+    await bench.wait_crossings(4)
+
+    # three banks out, and every column sends in every crossing
+    out = await quarantine_banks(env, 3, 3)
+    last = next(bank for bank in range(NUM_BANKS) if bank not in out)
+    takes = await flood_every_column(env, f"bank {last} alone in service")
+    open_takes = [take for take in takes if take.decision is Decision.EITHER]
+    admitted = [take for take in takes if take.decision is Decision.ADMIT]
+    bench.check(admitted, "no record admitted into the last bank")
+    bench.check(not open_takes, f"{len(open_takes)} decisions left open with one bank in service")
+    bench.check(env.quarantined & ~(1 << last) == 0xF & ~(1 << last),
+                f"STATUS banks {env.quarantined:#x} during the flood")
+
+    # then the last bank too, so no bank is in service
+    await quiet(env)
+    fourth = await quarantine_banks(env, 1, 1)
+    bench.check(fourth == [last], f"bank {fourth} broken, expected the last bank {last}")
+    takes = await flood_every_column(env, "no bank in service")
+    wrong = [take for take in takes if take.decision not in (Decision.REFUSE, Decision.LATE)]
+    bench.check(not wrong, f"{len(wrong)} records not refused with no bank in service, first {wrong[:1]}")
+    bench.check(env.quarantined == 0xF, f"STATUS banks {env.quarantined:#x} with every bank quarantined")
+
+    if env.model.scrubber:
+        # every bank is rebuilt and takes records again
+        await wait_restored(env, 0xF, OUT_LATENCY + 200)
+        for bank, cycle, window in env.restores:
+            report(env, f"bank {bank} back in service in cycle {cycle}, allowed {window[0]} to {window[1]}")
+        takes = await flood_every_column(env, "every bank back in service")
+        bench.check(all(take.decision in (Decision.ADMIT, Decision.LATE) for take in takes),
+                    "records refused after every bank came back")
+    else:
+        # without the scrubber the banks stay out until reset
+        await bench.wait_crossings(OUT_LATENCY + 8 + (REBUILD_LIMIT + BANK_DEPTH) // PHASES)
+        status = (await env.read(ADDRESS_STATUS)).read_data
+        bench.check(status >> 4 & 0xF == 0xF, f"STATUS {status:#x}: a bank left quarantine without a reset")
+        await env.drain(8000)
+        await env.check_counters()
+        bench.reset(4)
+        await bench.wait_ready(4000)
+        status = (await env.read(ADDRESS_STATUS)).read_data
+        bench.check(status >> 4 & 0xF == 0, f"STATUS {status:#x} after reset")
+        await bench.wait_crossings(2)
+        takes = await flood_every_column(env, "after reset")
+        bench.check(all(take.decision in (Decision.ADMIT, Decision.LATE) for take in takes),
+                    "records refused after reset")
+    await env.drain(8000)
     await env.finish()

@@ -8,13 +8,14 @@ from scenario import (
     ADDRESS_UNCORRECTABLE,
     UPSET_EVENT_BUFFER,
     UPSET_INDEX,
+    read_counters,
     refused_address,
     report,
     started,
     trigger_crossing,
 )
-from traffic import Traffic, random_payload
-from upsets import Upsets, memory_handle, memory_names
+from traffic import Traffic, TriggerTraffic, random_payload
+from upsets import CLEAN, UPSET_LINK0, Upsets, code_of, memory_handle, memory_names
 from words import CHANNEL_EVENT, NUM_COLUMNS, NUM_SLOTS, PHASES, record_stamp
 
 LIST_HEAD_LOW = 20
@@ -354,4 +355,73 @@ async def idle_slot_double_error(dut):
     open_lists = any(memory.startswith("list") and (crossing, memory) not in zeroed for crossing, memory in deposits)
     if not open_lists:
         bench.check(env.ever_quarantined == 0, f"banks {env.ever_quarantined:#x} quarantined")
+    await env.finish()
+
+
+PREFETCH_LATENCY = 20
+PREFETCHED_ENTRIES = (0, 1)
+LINK_NEXT_LOW = 4
+LINK_PASS_CYCLES = 2 * 1024
+PREFETCH_TRAFFIC_CROSSINGS = 80
+
+
+def link_passes(dut):
+    return [int(dut.g_scrubber.u_scrubber.g_bank[bank].u_link_walker.passes.value) for bank in range(4)]
+
+
+@cocotb.test()
+async def prefetched_link_double_error(dut):
+    env = await started(dut, "prefetched_link_double_error", 30000, latency=PREFETCH_LATENCY, window=1)
+    bench = env.bench
+    upsets = Upsets(env)
+    scrubbed = env.model.scrubber
+    cocotb.start_soon(env.poll_status(1))
+    uncorrectable = [ADDRESS_UNCORRECTABLE + 4 * (UPSET_LINK0 + bank) for bank in range(4)]
+    env.expect_unpredictable(uncorrectable, "the link walker counts the word once for every pass that finds the "
+                                            "entry still prefetched")
+
+    # the relink sweep leaves entries 0 and 1 of every bank prefetched, and no record has been taken yet
+    await bench.wait_crossings(2)
+    before = await read_counters(env, uncorrectable)
+    first = link_passes(dut) if scrubbed else None
+    for bank in range(4):
+        for entry in PREFETCHED_ENTRIES:
+            upsets.double_in_data(f"link{bank}", entry, low=LINK_NEXT_LOW)
+    await bench.cycles(1)
+
+    # two link walker passes read every prefetched word at least once
+    if scrubbed:
+        await bench.wait_until(lambda: all((now - then) % 0x10000 >= 2 for now, then in zip(link_passes(dut), first)),
+                               4 * LINK_PASS_CYCLES, "two link walker passes")
+    else:
+        await bench.cycles(2 * LINK_PASS_CYCLES)
+    after = await read_counters(env, uncorrectable)
+    counted = [after[address] - before[address] for address in uncorrectable]
+    status = (await env.read(ADDRESS_STATUS)).read_data
+    report(env, f"link words of entries {PREFETCHED_ENTRIES} broken in every bank: UNCORRECTABLE[4..7] counted "
+                f"{counted}, STATUS {status:#x}")
+    if scrubbed:
+        bench.check(all(count >= len(PREFETCHED_ENTRIES) for count in counted),
+                    f"the link walkers did not count every prefetched word: {counted}")
+    else:
+        bench.check(not any(counted), f"words counted with no reader: {counted}")
+    bench.check(env.ever_quarantined == 0, f"banks {env.ever_quarantined:#x} quarantined")
+
+    # the first appends of every bank rewrite the words, and every record equals the model
+    traffic = Traffic(env, [0.25] * NUM_COLUMNS)
+    triggers = TriggerTraffic(env, 1 / 3)
+    traffic.start()
+    triggers.start()
+    await bench.wait_crossings(PREFETCH_TRAFFIC_CROSSINGS)
+    traffic.stop()
+    await bench.wait_crossings(PREFETCH_LATENCY + 2)
+    triggers.stop()
+    await env.drain(8000)
+    clean = [(bank, entry) for bank in range(4) for entry in PREFETCHED_ENTRIES
+             if code_of(f"link{bank}").decode(int(memory_handle(dut, f"link{bank}", entry).value))[0] == CLEAN]
+    records = sum(len(event.records) for event in env.events.events)
+    report(env, f"{len(env.events.events)} events with {records} records, {len(clean)} of 8 broken words rewritten, "
+                f"banks ever quarantined {env.ever_quarantined:#x}")
+    bench.check(len(clean) == 8, f"link words not rewritten by the appends: only {clean}")
+    bench.check(env.ever_quarantined == 0, f"banks {env.ever_quarantined:#x} quarantined")
     await env.finish()
