@@ -625,6 +625,7 @@ async def last_bank_in_service(dut):
         await env.drain(8000)
         await env.check_counters()
         bench.reset(4)
+        await bench.wait_until(lambda: bench.in_reset, 4, "reset")
         await bench.wait_ready(4000)
         status = (await env.read(ADDRESS_STATUS)).read_data
         bench.check(status >> 4 & 0xF == 0, f"STATUS {status:#x} after reset")
