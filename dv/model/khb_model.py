@@ -661,12 +661,15 @@ class KhbModel:
     def _free_entry(self, cycle: int, usage_high) -> tuple:
         """Whether a bank in service surely and possibly has a free entry for a take in ``cycle``.
 
-        An entry of a bank in service is either free or in a list, so one is free while the usage of all
-        columns and the records of the crossing released last stay below the entries in service.
+        With every bank in service the reserves and the pool fit the banks, so an entry is always free.
+        Otherwise an entry of a bank in service is either free or in a list, so one is free while the usage
+        of all columns and the records of the crossing released last stay below the entries in service.
         """
         certain_out, possible_out = self._banks_out(cycle)
         if certain_out == NUM_BANKS:
             return False, False
+        if possible_out == 0:
+            return True, True
         released = 0
         for crossing in (self.next_late - 1, self.next_early - 1):
             slot = self.slots.get(crossing)
