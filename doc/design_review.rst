@@ -241,9 +241,16 @@ known-issues list of the README.
      - A double error in the shared count is never repaired, so decisions above
        the reserve use a wrong pool count until reset.
      - serious
-     - None yet. Reloading the shared count at the end of a trusted pass is
-       the intended fix.
-     - Not run
+     - An uncorrectable usage or shared codeword starts a recount of the shared
+       count from the usage counters, one column per cycle, merged with the
+       updates of each cycle and written 16 cycles later. Until then records
+       above the reserve are refused. The recount needs no audit pass, so it
+       is exact within 17 cycles and works the same without the scrubber.
+     - ``dv/unit/admission::shared_count_double_error`` and the admission
+       checker's shared-count and recount assertions. The top-level tests
+       ``top_quarantine::shared_count_double_error`` (default build) and
+       ``top_quarantine::shared_count_double_error_lite`` are not in the
+       suite yet.
    * - S-5
      - A double error in the link word of an entry already in the prefetch
        quarantines the bank, although the word is never read again.
@@ -261,6 +268,12 @@ known-issues list of the README.
      - With three banks out of service, six records below the reserve in one
        crossing can outrun the prefetch of the last bank.
      - minor
-     - None yet. The specification does not state the outcome.
-     - Not run
-
+     - A record waits for a prefetched entry only while a bank in service has
+       a free entry, and at most 16 admission cycles. Late records never wait,
+       and with no free entry left every record is taken and refused. The
+       outcome for one to four banks out is specified, and the six records
+       are admitted over three crossings.
+     - ``dv/unit/admission::banks_out_full_rate`` and the admission checker's
+       wait, prefetch and reserve assertions. The top-level test
+       ``top_quarantine::last_bank_in_service`` (both builds) is not in the
+       suite yet.

@@ -149,7 +149,9 @@ crossing. ``column_credit[c]`` is high exactly one cycle after admission takes a
 record of column c, whatever admission decides, so a refusal never stalls a
 column. Records of one column are taken in the order they were sent, and
 admission decides records in the order it takes them. Every decision includes
-the effect of all records taken before it.
+the effect of all records taken before it. A record for an open crossing can
+wait at the head of admission for a free entry of a bank, as described under
+Free entries, and the other columns wait behind it.
 
 Record format
 ~~~~~~~~~~~~~
@@ -182,8 +184,10 @@ crossing's drop mask is set.
 
 #. The crossing holds fewer than 63 records of column c.
 #. usage(c) < QUOTA[c].
-#. usage(c) < 64 (the reserve), or both shared < pool capacity and the
-   threshold test passes.
+#. usage(c) < 64 (the reserve), or the shared count is trusted, shared < pool
+   capacity and the threshold test passes.
+#. When the record was taken a bank in service had a free entry, and the bank
+   chosen for the record is still in service in the cycle of the decision.
 
 usage(c) is the number of entries that column c holds in crossings not yet
 released. The other terms are these:
@@ -193,7 +197,7 @@ term                value
 =================== ================================================================
 held(c)             usage(c) − 64
 shared              sum over the columns of max(0, usage − 64)
-pool capacity       3,072 − 1,024 × (banks out of service)
+pool capacity       max(0, 3,072 − 1,024 × (banks out of service))
 free                pool capacity − shared
 threshold test, k≥4 held(c) < free × 2^(k−4)
 threshold test, k<4 held(c) × 2^(4−k) < free
@@ -203,7 +207,8 @@ k is the THRESHOLD register (reset 4, a factor of one). A quota of zero turns
 the column off. A quota below 64 limits the column to its quota. Because the 16
 reserves and the pool add up to the 4,096 entries, a column below its reserve
 and its quota is never refused for lack of space while every bank is in
-service.
+service. The shared count is trusted except while it is recounted after an
+upset, as described under Counter upsets.
 
 An admitted record is placed at the head of its crossing's list in one of the
 banks. Records of one crossing spread over the banks in round robin.
@@ -218,6 +223,124 @@ The index write, the bank append and the refused or late count of a record are
 issued exactly three cycles after its take, and the counter register counts at
 the edge after that. REFUSED[c] and LATE[c] therefore include a record when
 they are read five or more cycles after its take.
+
+Free entries
+^^^^^^^^^^^^
+
+Every bank in service keeps up to two entries of its free list prefetched. A
+record for an open crossing reserves one of them when it is taken, in the bank
+that comes next in round robin among the banks in service with an unreserved
+prefetched entry, and the reservation ends with the record's append or refusal
+three cycles later. In an admission phase admission takes the record at its
+head when one of these holds:
+
+* the record is late,
+* a bank in service has an unreserved prefetched entry,
+* no bank in service has a free entry, in its free list or its prefetch.
+
+Otherwise the record waits, and so do the records behind it. A bank refills
+its prefetch when its link port is free of appends, splices and reads, so a
+record never waits more than 16 admission-phase cycles. A record taken while
+no bank in service has a free entry is refused, whatever its usage, unless it
+is late.
+
+Each bank takes about two appends per crossing when admission keeps it busy,
+because it refills its prefetch only after the appends that emptied it. With
+every column backlogged, admission takes about two records per crossing for
+every bank in service, up to six.
+
+============== =============== ==========================================
+banks out      pool capacity   records taken per crossing, backlogged
+============== =============== ==========================================
+0              3,072           6.00
+1              2,048           5.97
+2              1,024           4.00
+3              0               2.02
+4              0               6, every record for an open crossing refused
+============== =============== ==========================================
+
+The rates were measured by ``make test`` (``dv/unit/admission``, case
+``banks_out_full_rate``, and ``top_load::all_columns_saturated`` for no bank
+out). When more records arrive in one crossing than the banks in service can
+take, the rest wait in the column FIFOs and are taken in later crossings,
+where they are decided by the same rule. Six records below their reserves
+that arrive in one crossing with one bank in service are therefore all
+admitted, over three crossings, unless their crossing closes first and they
+are late.
+
+Banks out of service
+^^^^^^^^^^^^^^^^^^^^
+
+A quarantined or sweeping bank is out of service. Admission places no record
+in it, and the pool capacity shrinks by 1,024 for each bank out. The decision
+rule above gives the following outcome for a record of an open crossing that
+is within its quota and the crossing's count of 63.
+
+========== ============== ====================================== ======================================
+banks out  pool capacity  column below its reserve               column at or above its reserve
+========== ============== ====================================== ======================================
+0          3,072          admitted                               pool and threshold test
+1          2,048          admitted if the banks in service       pool and threshold test
+                          have a free entry
+2          1,024          as with one bank out                   pool and threshold test
+3          0              as with one bank out                   refused
+4          0              refused                                refused
+========== ============== ====================================== ======================================
+
+Every such refusal is counted in REFUSED[c] and sets bit c of the crossing's
+drop mask, so truncation bit c is set in every event whose window covers the
+crossing. Late records are late whatever the banks.
+
+The reserves are guaranteed only while every bank is in service. With banks
+out, the banks in service can be full of records that were placed before the
+quarantine, and then a record below its reserve is refused. This needs every
+entry of the banks in service to be in a list, so it cannot happen while the
+usage summed over all columns, plus the records of the crossing released last,
+is below 1,024 times the number of banks in service. With three banks out the
+pool capacity is zero, so only columns below their reserves are admitted, and
+the 16 reserves fit exactly in the last bank.
+
+Nothing waits for a bank that cannot supply an entry. With four banks out, or
+with no free entry left in the banks in service, every record is taken in the
+next admission phase and refused, so admission runs at six records per
+crossing and returns every credit. A bank that returns to service after its
+rebuild is chosen again from the cycle after it is in service. The pool
+capacity of a decision counts the banks in service in the cycle after the
+take.
+
+Counter upsets
+^^^^^^^^^^^^^^
+
+The 16 usage counters and the shared count are SECDED-coded registers (upset
+source 11). A single error is corrected and counted in CORRECTED[11]. A
+codeword that is uncorrectable is counted once in UNCORRECTABLE[11] in the
+cycle in which it is first read uncorrectable, and its data bits are used as
+they are stored until the register is next written.
+
+When any of the 17 codewords is first read uncorrectable in cycle e, admission
+recounts the shared count from the usage counters. It reads one usage counter
+per cycle, column 0 in cycle e+1 to column 15 in cycle e+16, merges every
+admission and usage return of those cycles exactly, and writes the sum over
+the columns of max(0, usage − 64) into the shared count at the end of cycle
+e+16. A codeword first read uncorrectable during a recount starts it again
+from column 0. From the end of a recount until a codeword is next read
+uncorrectable, the shared count equals that sum in every cycle.
+
+The shared count is not trusted from the cycle in which its own codeword is
+first read uncorrectable up to the last cycle of the recount that follows, 17
+cycles when no other upset meets it. A record decided in one of these cycles
+(a take in cycle t is decided in cycle t+2) is refused when usage(c) ≥ 64,
+counted in REFUSED[c] and sets its drop bit. Records below the reserve are
+decided as usual. Admission does not wait for the recount, places no record
+because of it, and is otherwise unchanged, so a wrong shared count can only
+refuse records above the reserve for the length of the recount.
+
+A usage counter is not recounted. A column whose usage codeword was
+uncorrectable is decided with its stored data bits, and the recount makes the
+shared count agree with them. The accounting audit reloads that column at the
+end of its next trusted pass (see Usage reload), and the reload moves the
+shared count by the same difference. In the lite build the column keeps the
+wrong usage until reset.
 
 Usage return
 ~~~~~~~~~~~~
@@ -550,6 +673,9 @@ scrubbed slot codeword uncorrectable, in use    not rewritten, UNCORRECTABLE[8],
 scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as zero, UNCORRECTABLE[8], no quarantine
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
 uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11]
+uncorrectable shared count                      records at or above the reserve refused until the recount ends 16 cycles later, UNCORRECTABLE[11]
+uncorrectable usage counter                     column decided with the stored value until the audit reloads it, shared count recounted, UNCORRECTABLE[11]
+no free entry in any bank in service            not stored, REFUSED[c], drop bit
 quarantined bank in the default build           rebuilt once every crossing open at the quarantine is released
 uncorrectable column counts at release          usage of that slot is not returned
 uncorrectable event buffer word                 record word flag, UNCORRECTABLE[9]
@@ -587,6 +713,8 @@ trigger on a crossing as it expires               the crossing is not released b
 second trigger while the trigger pointer holds    lost, because the trigger pointer still names the same crossing
 trigger while the queue frees an entry            accepted or lost, as given under Trigger protocol
 admission and release of one column in one cycle  both take effect, and usage and shared never miss an update. A take in cycle t sees every return issued up to cycle t+1, as given under Usage return.
+recount step and an update of the same column     both count, so the recount ends with the exact sum
+last bank leaves service while a record waits     the record is taken in the next admission phase and refused
 scrub write-back and append to one word           the write-back is dropped because the word was written after the scrub read, and the appended word stays
 scrub write-back and splice onto the word         the write-back is dropped and the new link of the free-list tail stays
 scrub write-back and relink sweep of the word     the write-back is dropped and the swept word stays
@@ -777,7 +905,8 @@ lost. The shared count is changed in the same cycle by the difference between
 the new and the old usage above the reserve of 64, so it stays equal to the sum
 over columns of usage above the reserve. A column that matches is not written,
 and an untrusted pass changes nothing. When nothing has been lost, no reload
-takes place.
+takes place. The audit does not check the shared count itself, which is
+recounted by admission after an upset as described under Counter upsets.
 
 Usage that a release could not return because the slot's column counts were
 uncorrectable is restored at the end of the first pass that starts after the
@@ -850,7 +979,11 @@ but has no effect. Single errors are corrected only on the way out and in
 read-modify-writes. A quarantined bank stays out of service until the next
 reset, and the pool capacity stays 1,024 lower for it. Usage that a release
 could not return because of an uncorrectable column-count codeword is not
-restored before reset either. With TRIPLICATE set to 0
+restored before reset either, and neither is a usage counter whose codeword
+was uncorrectable. The recount of the shared count after a counter upset is
+part of admission and works as in the default build, so an uncorrectable
+shared count refuses records above the reserve for the same 17 cycles and is
+then exact again. With TRIPLICATE set to 0
 every triplicated register is a single copy and POINTER_DISAGREEMENTS stays
 zero.
 
@@ -930,6 +1063,8 @@ u_matcher.u_event_ram.memory[index]            {check (7), data error (1), colum
 u_matcher.u_run_ram.memory[run]                {check (7), length (9), truncated (16), error, lost}
 u_matcher.u_trigger_queue.g_entry[i].u_entry   trigger queue entry i, SECDED word of tag and crossing
 u_matcher.u_trigger_queue.g_entry[i].u_binding copy[0..2] of {window_less_one (2), first_run (7)}
+u_admission.u_usage.g_usage[c].u_usage.stored  {check (6), usage of column c (13)}
+u_admission.u_usage.u_shared.stored            {check (6), shared count (13)}
 u_timebase.u_write_ptr.copy[i]                 write pointer copy i
 u_timebase.u_trigger_ptr.copy[i]               trigger pointer copy i
 u_timebase.u_expiry_ptr.copy[i]                expiry pointer copy i
