@@ -326,9 +326,10 @@ e+16. A codeword first read uncorrectable during a recount starts it again
 from column 0. From the end of a recount until a codeword is next read
 uncorrectable, the shared count equals that sum in every cycle.
 
-The shared count is not trusted from the cycle in which its own codeword is
-first read uncorrectable up to the last cycle of the recount that follows, 17
-cycles when no other upset meets it. A record decided in one of these cycles
+The shared count is not trusted from the cycle in which any of the 17
+codewords is first read uncorrectable up to the last cycle of the recount that
+follows, which is 17 cycles when no other upset meets it. A record decided in
+one of these cycles
 (a take in cycle t is decided in cycle t+2) is refused when usage(c) ≥ 64,
 counted in REFUSED[c] and sets its drop bit. Records below the reserve are
 decided as usual. Admission does not wait for the recount, places no record
@@ -337,7 +338,8 @@ refuse records above the reserve for the length of the recount.
 
 A usage counter is not recounted. A column whose usage codeword was
 uncorrectable is decided with its stored data bits, and the recount makes the
-shared count agree with them. The accounting audit reloads that column at the
+shared count agree with them, so records above the reserve are refused during
+that recount as well. The accounting audit reloads that column at the
 end of its next trusted pass (see Usage reload), and the reload moves the
 shared count by the same difference. In the lite build the column keeps the
 wrong usage until reset.
@@ -674,7 +676,7 @@ scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as z
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
 uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11]
 uncorrectable shared count                      records at or above the reserve refused until the recount ends 16 cycles later, UNCORRECTABLE[11]
-uncorrectable usage counter                     column decided with the stored value until the audit reloads it, shared count recounted, UNCORRECTABLE[11]
+uncorrectable usage counter                     column decided with the stored value until the audit reloads it, records at or above the reserve refused until the recount ends, UNCORRECTABLE[11]
 no free entry in any bank in service            not stored, REFUSED[c], drop bit
 quarantined bank in the default build           rebuilt once every crossing open at the quarantine is released
 uncorrectable column counts at release          usage of that slot is not returned

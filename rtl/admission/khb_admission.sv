@@ -62,12 +62,14 @@ module khb_admission
   // bank reservation
   logic [NUM_BANKS-1:0][PREFETCH_W-1:0] reserved;
   logic [NUM_BANKS-1:0] unreserved;
+  logic [NUM_BANKS-1:0] bank_choice;
   logic [NUM_BANKS-1:0] bank_grant;
   logic [BANK_W-1:0] reservation_bank;
   logic reservation_valid;
   logic any_free;
   logic frame_cycle;
   logic take;
+  logic reserve;
   column_record_t offered;
 
   always_comb begin
@@ -82,18 +84,11 @@ module khb_admission
       .clk(clk),
       .rst_n(rst_n),
       .request(unreserved),
-      .advance(take),
-      .grant(bank_grant),
+      .advance(reserve),
+      .grant(bank_choice),
       .grant_index(reservation_bank),
       .any(reservation_valid)
   );
-
-  // with no free entry anywhere the record goes through to be refused
-  assign any_free = |(bank_in_service & bank_has_free);
-  assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
-  assign record_bus.ready = frame_cycle && (reservation_valid || !any_free);
-  assign take = record_bus.valid && record_bus.ready;
-  assign offered = column_record_t'(record_bus.data);
 
   // open check with the pointers of this cycle
   logic [CROSSING_W-1:0] trigger_offset;
@@ -101,10 +96,20 @@ module khb_admission
   logic [CROSSING_W-1:0] write_offset;
   logic offered_open;
 
+  assign offered = column_record_t'(record_bus.data);
   assign trigger_offset = crossing_offset(trigger_pointer, expiry_pointer);
-  assign stamp_offset   = crossing_offset(offered.record.stamp, expiry_pointer);
-  assign write_offset   = crossing_offset(write_pointer, expiry_pointer);
-  assign offered_open   = trigger_offset < stamp_offset && stamp_offset <= write_offset;
+  assign stamp_offset = crossing_offset(offered.record.stamp, expiry_pointer);
+  assign write_offset = crossing_offset(write_pointer, expiry_pointer);
+  assign offered_open = trigger_offset < stamp_offset && stamp_offset <= write_offset;
+
+  // A record waits for a prefetched entry only while some bank in service has a free one.
+  // Late records and records that no bank can place go through to be counted.
+  assign any_free = |(bank_in_service & bank_has_free);
+  assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
+  assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !offered_open);
+  assign take = record_bus.valid && record_bus.ready;
+  assign reserve = take && offered_open && reservation_valid;
+  assign bank_grant = offered_open ? bank_choice : '0;
 
   // late records need no slot
   logic index_read_request;
@@ -127,7 +132,7 @@ module khb_admission
 
   assign taken = '{
           open: offered_open,
-          reserved: reservation_valid,
+          reserved: offered_open && reservation_valid,
           bank: reservation_bank,
           entry: offered
       };
@@ -154,6 +159,7 @@ module khb_admission
   // decide
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage;
   logic [USAGE_W-1:0] shared;
+  logic shared_trusted;
   logic [USAGE_W-1:0] pool_capacity;
   slot_t slot_view;
   slot_select_t slot_error;
@@ -241,7 +247,7 @@ module khb_admission
   assign slot_bad = slot_error.list[decide_bank] || slot_error.column_count;
 
   assign admit = decide_open && bank_ok && !slot_bad && count_ok && quota_ok &&
-      (reserve_ok || (pool_ok && threshold_ok));
+      (reserve_ok || (shared_trusted && pool_ok && threshold_ok));
   assign refuse = decide_open && !admit;
   assign quarantine = decide_open && stage2.reserved && slot_error.list[decide_bank];
 
@@ -266,6 +272,7 @@ module khb_admission
       .reload_value(audit_bus.reload_value),
       .usage(usage),
       .shared(shared),
+      .shared_trusted(shared_trusted),
       .corrected(state_corrected),
       .uncorrectable(state_uncorrectable)
   );

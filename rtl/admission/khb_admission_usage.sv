@@ -13,6 +13,7 @@ module khb_admission_usage
     input logic [USAGE_W-1:0] reload_value,
     output logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     output logic [USAGE_W-1:0] shared,
+    output logic shared_trusted,
     output logic corrected,
     output logic uncorrectable
 );
@@ -123,6 +124,65 @@ module khb_admission_usage
   logic [NUM_COUNTERS-1:0] counter_corrected;
   logic [NUM_COUNTERS-1:0] counter_uncorrectable;
   logic [NUM_COUNTERS-1:0] counter_uncorrectable_seen;
+  logic [NUM_COUNTERS-1:0] counter_uncorrectable_first;
+
+  // shared count recount, one column per cycle
+  logic recount_start;
+  logic recount_active;
+  logic recount_last;
+  logic [COLUMN_W-1:0] recount_column;
+  logic [USAGE_W-1:0] recount_sum;
+  logic [USAGE_W-1:0] recount_next;
+  logic [NUM_COLUMNS-1:0] recounted;
+  logic [USAGE_W-1:0] recounted_change;
+
+  assign recount_start = |counter_uncorrectable_first;
+  assign recount_last = recount_active && recount_column == COLUMN_W'(NUM_COLUMNS - 1) &&
+      !recount_start;
+
+  always_comb begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      recounted[column] = column <= int'(recount_column);
+    end
+  end
+
+  // Updates of columns already in the sum are added as they happen, the same terms that move
+  // the shared count, so the sum is exact in the cycle it is written.
+  always_comb begin
+    recounted_change = '0;
+    if (reload_valid && recounted[reload_column]) begin
+      recounted_change = above_reserve(reload_base) - above_reserve(reload_old);
+    end
+    for (int member = 0; member < RELEASE_GROUP; member++) begin
+      if (recounted[{release_group, RELEASE_GROUP_W'(member)}]) begin
+        recounted_change = recounted_change - USAGE_W'(group_drop[member]);
+      end
+    end
+    if (increment && (increment_hit & released_above & recounted) != '0) begin
+      recounted_change = recounted_change + 1'b1;
+    end
+  end
+
+  assign recount_next = recount_sum + above_reserve(usage[recount_column]) + recounted_change;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recount_active <= 1'b0;
+      recount_column <= '0;
+      recount_sum <= '0;
+    end else if (recount_start) begin
+      recount_active <= 1'b1;
+      recount_column <= '0;
+      recount_sum <= '0;
+    end else if (recount_active) begin
+      recount_active <= !recount_last;
+      recount_column <= recount_column + 1'b1;
+      recount_sum <= recount_next;
+    end
+  end
+
+  // no pool decisions from the shared count between an upset and the end of its recount
+  assign shared_trusted = !recount_active && !recount_start;
 
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_usage
     khb_coded_reg #(
@@ -145,8 +205,8 @@ module khb_admission_usage
   ) u_shared (
       .clk(clk),
       .rst_n(rst_n),
-      .load(increment || release_valid || reload_valid),
-      .next(shared_next),
+      .load(increment || release_valid || reload_valid || recount_last),
+      .next(recount_last ? recount_next : shared_next),
       .value(shared),
       .corrected(counter_corrected[NUM_COLUMNS]),
       .uncorrectable(counter_uncorrectable[NUM_COLUMNS])
@@ -161,7 +221,8 @@ module khb_admission_usage
     end
   end
 
+  assign counter_uncorrectable_first = counter_uncorrectable & ~counter_uncorrectable_seen;
   assign corrected = |counter_corrected;
-  assign uncorrectable = |(counter_uncorrectable & ~counter_uncorrectable_seen);
+  assign uncorrectable = |counter_uncorrectable_first;
 
 endmodule

@@ -1,7 +1,9 @@
 module khb_admission_checker
   import khb_pkg::*;
 #(
-    localparam int PREFETCH_W = 2
+    localparam int PREFETCH_W = 2,
+    localparam int WAIT_LIMIT = 16,
+    localparam int WAIT_W = $clog2(WAIT_LIMIT + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,6 +13,11 @@ module khb_admission_checker
     input logic [CROSSING_W-1:0] expiry_pointer,
     input config_t active_config,
     input logic take,
+    input logic record_valid,
+    input logic record_ready,
+    input logic frame_cycle,
+    input logic offered_open,
+    input logic any_free,
     input column_record_t offered,
     input logic reservation_valid,
     input logic [BANK_W-1:0] reservation_bank,
@@ -24,6 +31,9 @@ module khb_admission_checker
     input logic [NUM_BANKS-1:0] append_valid,
     input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     input logic state_uncorrectable,
+    input logic shared_trusted,
+    input logic recount_active,
+    input logic recount_last,
     input logic decide_open,
     input logic [COLUMN_W-1:0] decide_column,
     input logic admit,
@@ -122,9 +132,23 @@ module khb_admission_checker
   usage_follows_updates :
   assert property (@(posedge clk) disable iff (!rst_n || state_lost) audit_usage == usage_model);
 
+  // the recount that follows a counter upset brings the sum back
   shared_is_sum_above_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n || state_lost)
+  assert property (@(posedge clk) disable iff (!rst_n || state_uncorrectable || recount_active)
       int'(audit_shared) == shared_sum);
+
+  shared_exact_after_recount :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      recount_last
+  ) |-> int'(audit_shared) == shared_sum);
+
+  shared_untrusted_only_in_recount :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !shared_trusted |-> recount_active || state_uncorrectable);
+
+  no_pool_from_untrusted_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit && !shared_trusted |-> int'(usage[decide_column]) < RESERVE);
 
   // decision
   usage_below_quota_at_admission :
@@ -136,6 +160,26 @@ module khb_admission_checker
       decide_open && bank_ok && !slot_bad && count_ok &&
       usage[decide_column] < active_config.quota[decide_column] &&
       int'(usage[decide_column]) < RESERVE |-> admit);
+
+  // With every bank in service from the take on and the counters intact, a record below its
+  // reserve always finds an entry, because the reserves and the pool add up to the banks.
+  logic [NUM_BANKS-1:0] in_service_before;
+  logic [NUM_BANKS-1:0] in_service_take;
+
+  always_ff @(posedge clk) begin
+    in_service_before <= bank_in_service;
+    in_service_take   <= in_service_before;
+  end
+
+  reserve_finds_an_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || state_lost)
+      decide_open && &bank_in_service && &in_service_before && &in_service_take && !slot_bad &&
+      count_ok && usage[decide_column] < active_config.quota[decide_column] &&
+      int'(usage[decide_column]) < RESERVE |-> admit);
+
+  admitted_into_prefetched_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit |-> bank_in_service[decide_bank] && bank_prefetch_count[decide_bank] != '0);
 
   slot_read_before_decision :
   assert property (@(posedge clk) disable iff (!rst_n) decide_open |-> index_read_valid);
@@ -165,6 +209,28 @@ module khb_admission_checker
   take_in_own_cycles :
   assert property (@(posedge clk) disable iff (!rst_n)
       take |-> phase != RELEASE_PHASE && phase != READER_PHASE);
+
+  // waits for a prefetched entry
+  logic [WAIT_W-1:0] waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take || !record_valid) begin
+      waited <= '0;
+    end else if (frame_cycle && waited <= WAIT_W'(WAIT_LIMIT)) begin
+      waited <= waited + 1'b1;
+    end
+  end
+
+  wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) waited <= WAIT_W'(WAIT_LIMIT));
+
+  late_record_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && frame_cycle && !offered_open |-> record_ready);
+
+  no_wait_without_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && frame_cycle && !any_free |-> record_ready);
 
   admission_read_granted :
   assert property (@(posedge clk) disable iff (!rst_n) index_read_request |-> index_read_grant);
@@ -215,6 +281,10 @@ endmodule
 
 bind khb_admission khb_admission_checker u_checker (
     .*,
+    .record_valid(record_bus.valid),
+    .record_ready(record_bus.ready),
+    .recount_active(u_usage.recount_active),
+    .recount_last(u_usage.recount_last),
     .decide_slot(stage2.entry.record.stamp),
     .audit_take(audit_bus.take),
     .audit_take_column(audit_bus.take_column),

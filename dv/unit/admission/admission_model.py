@@ -126,12 +126,12 @@ class AdmissionModel:
         return sum(max(0, usage - RESERVE) for usage in self.usage)
 
     def pool_refuses(self, column, banks_out):
-        capacity = POOL - BANK_DEPTH * banks_out
+        capacity = max(0, POOL - BANK_DEPTH * banks_out)
         shared = self.shared()
         held = self.usage[column] - RESERVE
         return not (shared < capacity and threshold_allows(held, capacity - shared, self.threshold))
 
-    def decide(self, column, record, pointers, banks_out, any_free):
+    def decide(self, column, record, pointers, banks_out, any_free, shared_trusted=True):
         write, trigger, expiry = pointers
         stamp = record & ((1 << CROSSING_W) - 1)
         if not is_open(stamp, write, trigger, expiry):
@@ -148,6 +148,8 @@ class AdmissionModel:
             reason = "slot count cap"
         elif self.usage[column] >= self.quota[column]:
             reason = "quota"
+        elif self.usage[column] >= RESERVE and not shared_trusted:
+            reason = "shared count not trusted"
         elif self.usage[column] >= RESERVE and self.pool_refuses(column, banks_out):
             reason = "pool or threshold"
         elif not any_free:

@@ -46,6 +46,10 @@ QUIET_CYCLES = 8
 QUOTA_W = 13
 START_LIMIT = 6000
 RELEASE_GROUP = 4
+WAIT_LIMIT = 16
+DECIDE_DELAY = 2
+RECOUNT_STEPS = 16
+USAGE_W = 13
 
 
 class AdmissionError(AssertionError):
@@ -109,6 +113,11 @@ class AdmissionBench:
         self.scheduled = {}
         self.index_corrections = 0
         self.readback_count = 0
+        self.wait = 0
+        self.longest_wait = 0
+        self.expect_free = False
+        self.counter_upsets = []
+        self.state_uncorrectable = 0
 
     # stimulus helpers
 
@@ -296,6 +305,13 @@ class AdmissionBench:
         if self.signal("admission_read_grant") and phase not in ADMISSION_PHASES:
             raise AdmissionError(f"cycle {self.cycle}: admission granted an index read in phase {phase}")
 
+        # admission cycles in which an offered record waits for a prefetched entry
+        if offered and phase in ADMISSION_PHASES:
+            self.wait = 0 if self.signal("record_ready") else self.wait + 1
+            self.longest_wait = max(self.longest_wait, self.wait)
+            if self.wait > WAIT_LIMIT:
+                raise AdmissionError(f"cycle {self.cycle}: record offered for {self.wait} admission cycles")
+
         # take and decision
         if offered and self.signal("record_ready"):
             if phase not in ADMISSION_PHASES:
@@ -304,7 +320,10 @@ class AdmissionBench:
             has_free = self.signal("has_free")
             banks_out = NUM_BANKS - bin(in_service).count("1")
             any_free = bool(in_service & has_free)
-            decision = self.model.decide(column, record, self.time.pointers(), banks_out, any_free)
+            if self.expect_free and any_free != bool(in_service):
+                raise AdmissionError(f"cycle {self.cycle}: banks {in_service:04b} in service but none has a free entry")
+            trusted = self.shared_trusted(self.cycle + DECIDE_DELAY)
+            decision = self.model.decide(column, record, self.time.pointers(), banks_out, any_free, trusted)
             decision.take_cycle = self.cycle
             self.pending[self.cycle + TAKE_TO_WRITE] = decision
             self.records.popleft()
@@ -315,6 +334,7 @@ class AdmissionBench:
         self.check_write(in_service, refused, late)
 
         self.index_corrections += self.signal("index_corrected")
+        self.state_uncorrectable += self.signal("state_uncorrectable")
         for column in range(NUM_COLUMNS):
             self.refused_pulses[column] += (refused >> column) & 1
             self.late_pulses[column] += (late >> column) & 1
@@ -332,6 +352,31 @@ class AdmissionBench:
                 entry, expected = self.bank_reads[bank].popleft()
                 self.bank_expect[bank].append((self.cycle + RESPONSE_DELAY, entry, expected))
         self.check_bank_responses()
+
+    def shared_trusted(self, cycle):
+        # each upset opens a recount of RECOUNT_STEPS cycles, and a later upset in it starts it again
+        start = end = None
+        for upset in sorted(self.counter_upsets):
+            if end is not None and upset <= end:
+                end = upset + RECOUNT_STEPS
+            else:
+                if start is not None and start <= cycle <= end:
+                    return False
+                start, end = upset, upset + RECOUNT_STEPS
+        return not (start is not None and start <= cycle <= end)
+
+    def upset_counter(self, handle, bits, apply=None, ahead=4):
+        # takes up to two cycles before the upset are decided in its recount, so it is known ahead
+        upset = self.cycle + ahead
+
+        def deposit():
+            self.deposits.append((handle, bits))
+            if apply:
+                apply()
+
+        self.scheduled.setdefault(upset - 1, []).append(deposit)
+        self.counter_upsets.append(upset)
+        return upset
 
     def check_write(self, in_service, refused, late):
         decision = self.pending.pop(self.cycle, None)
@@ -1211,3 +1256,134 @@ async def readback_in_traffic(dut):
     await bench.finish()
     if bench.readback_count < 40:
         raise AdmissionError(f"only {bench.readback_count} readbacks under traffic")
+
+
+async def full_rate(bench, crossings, columns=range(NUM_COLUMNS)):
+    order = list(columns)
+    sent = 0
+
+    def every_column(bench):
+        nonlocal sent
+        sent += 1
+        return order[sent % len(order)], bench.record(bench.time.write)
+
+    bench.source = every_column
+    bench.offer = True
+    first = bench.time.write
+    while (bench.time.write - first) % NUM_SLOTS < crossings:
+        await bench.step()
+    bench.source = None
+    await bench.quiet()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def banks_out_full_rate(dut):
+    bench = AdmissionBench(dut, 49, latency=24)
+    await bench.start()
+    bench.expect_free = True
+
+    # one, two and three banks out with a record offered in every admission cycle
+    for mask in (0b0100, 0b0110, 0b0111):
+        await bench.quarantine(mask)
+        taken = sum(bench.model.admitted) + sum(bench.model.refused) + sum(bench.model.late)
+        await full_rate(bench, 40)
+        taken = sum(bench.model.admitted) + sum(bench.model.refused) + sum(bench.model.late) - taken
+        dut._log.info(
+            f"banks out {mask:04b}: {taken / 40:.2f} records taken per crossing, longest wait {bench.longest_wait}"
+        )
+    await bench.finish()
+    if sum(bench.model.refused) or sum(bench.model.late):
+        raise AdmissionError("records below the reserve refused or late with banks out of service")
+
+    # six records below the reserve in one crossing into the last bank
+    while bench.time.phase != 6:
+        await bench.step()
+    crossing = bench.time.write
+    for column in range(6):
+        bench.send(column + 9, crossing)
+    await bench.run_records()
+    await bench.finish()
+    (lists, counts, _), _ = await bench.read_slot(crossing)
+    if counts[9:15] != [1] * 6 or lists[3][2] != 6:
+        raise AdmissionError(f"slot {crossing}: counts {counts[9:15]}, lists {lists}")
+    await bench.walk_slot(crossing)
+
+    # all four out: every record is taken in its own cycle and refused
+    await bench.quarantine(0b1000)
+    bench.expect_free = False
+    before = sum(bench.model.refused)
+    await full_rate(bench, 20)
+    await bench.finish()
+    if sum(bench.model.refused) - before < 6 * 19 or bench.wait:
+        raise AdmissionError(f"{sum(bench.model.refused) - before} refusals in 20 crossings with no bank in service")
+
+
+def counter_value(handle):
+    return int(handle.value) & ((1 << USAGE_W) - 1)
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def shared_count_double_error(dut):
+    bench = AdmissionBench(dut, 50, latency=200)
+    await bench.start()
+    usage_block = dut.u_admission.u_usage
+    hot, quiet = 3, 12
+
+    # the hot column runs above its reserve, the quiet one below it
+    await bench.stream(100, lambda index, time: hot)
+    if bench.model.usage[hot] <= RESERVE or bench.model.shared() >= 1024:
+        raise AdmissionError(f"hot column holds {bench.model.usage[hot]}, shared {bench.model.shared()}")
+
+    # a double error that raises the shared count past the pool, met by records of both columns
+    async def upset_in_traffic(handle, bits, apply):
+        sent = 0
+
+        def mixed(bench):
+            nonlocal sent
+            sent += 1
+            return (hot, hot, quiet)[sent % 3], bench.record(bench.time.write)
+
+        bench.source = mixed
+        bench.offer = True
+        await bench.idle(5 * PHASES)
+        refused_before = bench.model.refused[hot]
+        bench.upset_counter(handle, bits, apply)
+        await bench.idle(8 * PHASES)
+        bench.source = None
+        await bench.finish()
+        return bench.model.refused[hot] - refused_before
+
+    shared_handle = usage_block.u_shared.stored
+    true_shared = counter_value(shared_handle)
+    if true_shared >> 10:
+        raise AdmissionError(f"shared count {true_shared} already has bit 10 or 11 set")
+    refused = await upset_in_traffic(shared_handle, (10, 11), None)
+    dut._log.info(f"shared count upset: {refused} records of the hot column refused during the recount")
+    if not refused or bench.model.refused[quiet]:
+        raise AdmissionError(f"{refused} hot and {bench.model.refused[quiet]} quiet refusals around the upset")
+    if int(usage_block.shared.value) != bench.model.shared():
+        raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}")
+
+    # a usage counter upset: the column keeps its stored bits and the shared count follows them
+    usage_handle = usage_block.g_usage[hot].u_usage.stored
+    stored = counter_value(usage_handle)
+    if stored & 0b11 << 9:
+        raise AdmissionError(f"usage {stored} already has bit 9 or 10 set")
+
+    def raise_usage():
+        bench.model.usage[hot] ^= 0b11 << 9
+
+    refused = await upset_in_traffic(usage_handle, (9, 10), raise_usage)
+    dut._log.info(f"usage counter upset: {refused} records of the hot column refused, usage {bench.model.usage[hot]}")
+    if int(usage_block.shared.value) != bench.model.shared():
+        raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}")
+    if bench.state_uncorrectable != 2:
+        raise AdmissionError(f"{bench.state_uncorrectable} uncorrectable counter words counted, expected 2")
+
+    # returns still merge with the recount result
+    await bench.idle(210 * PHASES)
+    await bench.give_back_usage()
+    await bench.stream(60, lambda index, time: (hot, quiet)[index % 2])
+    await bench.finish()
+    if int(usage_block.shared.value) != bench.model.shared():
+        raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the returns, model {bench.model.shared()}")

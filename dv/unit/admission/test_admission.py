@@ -23,6 +23,8 @@ TESTS = [
     "latency_500",
     "single_bank",
     "readback_in_traffic",
+    "banks_out_full_rate",
+    "shared_count_double_error",
 ]
 
 

@@ -121,10 +121,10 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | coverage, layout | `make coverage` and `make pnr` do not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
-| shared count upset | A double error in the shared pool count is never repaired, so decisions above the reserve use a wrong pool count until reset. Reloading it at the end of a trusted audit pass is the intended fix (design review S-4). |
+| usage counter upset | A double error in a usage counter is counted and the shared count is recounted to follow the stored value, but the column keeps the wrong usage until the next trusted audit pass (until reset in the lite build). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
 | prefetched link word | A double error in the link word of an entry that is already in a bank's prefetch quarantines the bank, although the word is never read again (design review S-5). |
 | walker pace | The data and link walkers of a bank share one scrub request, so their passes take about twice the plan's 1,200 and 1,700 cycles, and the expected number of two flips meeting in one word is 0.45 per 20,000-crossing run instead of about 0.25 (design review S-6). |
-| one bank left | Admission with three banks out of service, when six records below the reserve in one crossing can outrun the last bank's prefetch, is neither specified nor tested (design review S-7). |
+| admission pace with banks out | A bank refills its two-entry prefetch only after the appends that emptied it, so with every column backlogged admission takes about two records per crossing for each bank in service (2.02 with one bank, 4.00 with two, measured by `dv/unit/admission::banks_out_full_rate`). The other records wait in the column FIFOs. |
 | quarantine test stimulus | `top_quarantine::quarantine_rebuild` picks the list to break by reading the index list word in the design, and takes the number of records lost behind the break from its count. The model itself only requires that the lost records are a subset with their columns flagged. |
 | model of unused slots | The model still places a double error in an index slot that holds no crossing in the next crossing that uses the slot, although the walker rewrites such a slot as zeros. `top_upsets::idle_slot_double_error` deposits far enough ahead for the walker to come first and opens only the UNCORRECTABLE[8] range in the model itself. |
 | mutant M19 | Waived as equivalent by reasoning, not proved by eqy: the reset value of the bank's `head_pending` is never observed because every reset starts the relink sweep (`dv/mutants/waived.tsv`). |
