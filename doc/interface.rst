@@ -244,8 +244,9 @@ record never waits more than 16 admission-phase cycles. A record taken while
 no bank in service has a free entry is refused, whatever its usage, unless it
 is late.
 
-Each bank takes about two appends per crossing when admission keeps it busy,
-because it refills its prefetch only after the appends that emptied it. With
+A bank takes about two appends per crossing when it is the only bank with a
+prefetched entry, because it refills its prefetch only after the appends that
+emptied it. With
 every column backlogged, admission takes about two records per crossing for
 every bank in service, up to six.
 
@@ -294,7 +295,8 @@ crossing. Late records are late whatever the banks.
 The reserves are guaranteed only while every bank is in service. With banks
 out, the banks in service can be full of records that were placed before the
 quarantine, and then a record below its reserve is refused. This needs every
-entry of the banks in service to be in a list, so it cannot happen while the
+entry of the banks in service to be in a list of the index or in a released
+list waiting for its splice, so it cannot happen while the
 usage summed over all columns, plus the records of the crossing released last,
 is below 1,024 times the number of banks in service. With three banks out the
 pool capacity is zero, so only columns below their reserves are admitted, and
@@ -329,10 +331,9 @@ uncorrectable, the shared count equals that sum in every cycle.
 The shared count is not trusted from the cycle in which any of the 17
 codewords is first read uncorrectable up to the last cycle of the recount that
 follows, which is 17 cycles when no other upset meets it. A record decided in
-one of these cycles
-(a take in cycle t is decided in cycle t+2) is refused when usage(c) ≥ 64,
-counted in REFUSED[c] and sets its drop bit. Records below the reserve are
-decided as usual. Admission does not wait for the recount, places no record
+one of these cycles (a take in cycle t is decided in cycle t+2) is refused
+when usage(c) ≥ 64, counted in REFUSED[c] and sets its drop bit. Records below
+the reserve are decided as usual. Admission does not wait for the recount, places no record
 because of it, and is otherwise unchanged, so a wrong shared count can only
 refuse records above the reserve for the length of the recount.
 
