@@ -20,7 +20,6 @@ module khb_bank
   localparam int PREFETCH_DEPTH = 2;
   localparam int PREFETCH_FILL_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int APPEND_DEPTH = 2;
-  localparam int SCRUB_DEPTH = 2;
   localparam int ADDRESS_W = $clog2(DEPTH);
   localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(DEPTH - 1);
   localparam logic [FREE_COUNT_W-1:0] FULL_COUNT = FREE_COUNT_W'(DEPTH);
@@ -118,11 +117,13 @@ module khb_bank
   logic data_port_free;
   logic link_port_free;
   logic scrub_ready;
+  logic scrub_room;
   logic scrub_data_grant;
   logic scrub_link_grant;
-  logic writeback_request;
   logic writeback_data_grant;
   logic writeback_link_grant;
+  logic [ENTRY_W-1:0] writeback_entry;
+  logic [RECORD_W-1:0] writeback_data;
 
   // memory ports
   logic data_enable;
@@ -146,6 +147,7 @@ module khb_bank
   logic link1_read;
   logic link1_pop;
   logic link1_scrub;
+  logic link1_prefetched;
   logic [ENTRY_W-1:0] link1_entry;
   record_t data_decoded;
   logic data_decode_corrected;
@@ -160,42 +162,15 @@ module khb_bank
   logic data2_corrected;
   logic data2_uncorrectable;
   logic link2_valid;
+  logic link2_prefetched;
   logic link2_pop;
   link_t link2_link;
   logic link2_corrected;
   logic link2_uncorrectable;
   logic [ENTRY_W-1:0] link2_entry;
 
-  // scrub pipeline and write-back queue
-  logic scrub1_valid;
-  logic scrub1_link;
-  logic [ENTRY_W-1:0] scrub1_entry;
-  logic scrub1_hit;
-  logic scrub2_valid;
-  logic scrub2_link;
-  logic [ENTRY_W-1:0] scrub2_entry;
-  logic scrub2_written;
-  logic scrub2_hit;
-  logic scrub2_corrected;
-  logic scrub2_uncorrectable;
-  logic [RECORD_W-1:0] scrub2_data;
-  logic scrub2_writeback;
-  logic scrub2_stays;
-  logic scrub2_done;
-  logic [SCRUB_DEPTH-1:0] scrub_queued;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_link;
-  logic [SCRUB_DEPTH-1:0][ENTRY_W-1:0] scrub_queue_entry;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_corrected;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_uncorrectable;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_written;
-  logic [SCRUB_DEPTH-1:0][RECORD_W-1:0] scrub_queue_data;
-  logic [SCRUB_DEPTH-1:0] scrub_queue_hit;
-  logic scrub_queue_leave;
-  logic scrub_queue_slot;
-  logic scrub_room;
-  logic [2:0] scrub_in_flight;
-
   // quarantine
+  logic scrub_prefetched;
   logic link_error_found;
   logic state_error_found;
   logic quarantine_set;
@@ -237,15 +212,7 @@ module khb_bank
   assign link_port_free = !splice_grant && !append_grant && !read_grant && !pop_grant &&
       !sweep_grant;
 
-  // scrub write-back ahead of new scrub reads
-  assign writeback_request = scrub_queued[0] && scrub_queue_corrected[0] &&
-      !scrub_queue_uncorrectable[0] && !scrub_queue_written[0];
-  assign writeback_data_grant = writeback_request && !scrub_queue_link[0] && data_port_free;
-  assign writeback_link_grant = writeback_request && scrub_queue_link[0] && link_port_free;
-
-  assign scrub_in_flight = 3'(scrub1_valid) + 3'(scrub2_stays) + 3'(scrub_queued[0]) +
-      3'(scrub_queued[1]);
-  assign scrub_room = scrub_in_flight <= 3'd1;
+  // scrub reads after any write-back of the scrub pipeline
   assign scrub_ready = !sweeping && scrub_room &&
       (scrub_link ? link_port_free && !writeback_link_grant :
                     data_port_free && !writeback_data_grant);
@@ -264,8 +231,8 @@ module khb_bank
       data_write_address = append_entries[0];
       data_write_value   = append_records[0];
     end else if (writeback_data_grant) begin
-      data_write_address = scrub_queue_entry[0];
-      data_write_value   = scrub_queue_data[0];
+      data_write_address = writeback_entry;
+      data_write_value   = writeback_data;
     end
   end
 
@@ -313,8 +280,8 @@ module khb_bank
       link_write_address = append_entries[0];
       link_write_value   = append_links[0];
     end else if (writeback_link_grant) begin
-      link_write_address = scrub_queue_entry[0];
-      link_write_value   = scrub_queue_data[0][LINK_W-1:0];
+      link_write_address = writeback_entry;
+      link_write_value   = writeback_data[LINK_W-1:0];
     end
   end
 
@@ -351,17 +318,19 @@ module khb_bank
   // stage one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data1_read  <= 1'b0;
+      data1_read <= 1'b0;
       data1_scrub <= 1'b0;
-      link1_read  <= 1'b0;
-      link1_pop   <= 1'b0;
+      link1_read <= 1'b0;
+      link1_pop <= 1'b0;
       link1_scrub <= 1'b0;
+      link1_prefetched <= 1'b0;
     end else begin
-      data1_read  <= read_grant;
+      data1_read <= read_grant;
       data1_scrub <= scrub_data_grant;
-      link1_read  <= read_grant;
-      link1_pop   <= pop_grant;
+      link1_read <= read_grant;
+      link1_pop <= pop_grant;
       link1_scrub <= scrub_link_grant;
+      link1_prefetched <= scrub_link_grant && scrub_prefetched;
     end
   end
 
@@ -402,6 +371,7 @@ module khb_bank
       data2_corrected <= 1'b0;
       data2_uncorrectable <= 1'b0;
       link2_valid <= 1'b0;
+      link2_prefetched <= 1'b0;
       link2_pop <= 1'b0;
       link2_corrected <= 1'b0;
       link2_uncorrectable <= 1'b0;
@@ -410,6 +380,7 @@ module khb_bank
       data2_corrected <= (data1_read || data1_scrub) && data_decode_corrected;
       data2_uncorrectable <= (data1_read || data1_scrub) && data_decode_uncorrectable;
       link2_valid <= link1_read || link1_pop || link1_scrub;
+      link2_prefetched <= link1_prefetched;
       link2_pop <= link1_pop && !splice_to_empty && !rebuild_start;
       link2_corrected <= (link1_read || link1_pop || link1_scrub) && link_decode_corrected;
       link2_uncorrectable <= (link1_read || link1_pop || link1_scrub) && link_decode_uncorrectable;
@@ -645,7 +616,23 @@ module khb_bank
   assign bank_bus.sweeping = sweeping;
 
   // quarantine
-  assign link_error_found = link2_valid && link2_uncorrectable;
+  // A link scrub of an entry that is prefetched or waits for its append quarantines nothing,
+  // because the pop has already taken its next pointer and the append rewrites the whole word.
+  always_comb begin
+    scrub_prefetched = 1'b0;
+    for (int index = 0; index < PREFETCH_DEPTH; index++) begin
+      if (PREFETCH_FILL_W'(index) < prefetch_fill && prefetch_entries[index] == scrub_entry) begin
+        scrub_prefetched = 1'b1;
+      end
+    end
+    for (int index = 0; index < APPEND_DEPTH; index++) begin
+      if (append_queued[index] && append_entries[index] == scrub_entry) begin
+        scrub_prefetched = 1'b1;
+      end
+    end
+  end
+
+  assign link_error_found = link2_valid && link2_uncorrectable && !link2_prefetched;
   assign state_error_found = free_head_uncorrectable || free_tail_uncorrectable ||
       free_count_uncorrectable;
   assign quarantine_set = !sweeping &&
@@ -664,108 +651,37 @@ module khb_bank
   assign bank_bus.quarantined = quarantined;
   assign bank_bus.free_count  = free_count;
 
-  // scrub stage one
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub1_valid <= 1'b0;
-    end else begin
-      scrub1_valid <= scrub_data_grant || scrub_link_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    scrub1_link  <= scrub_link;
-    scrub1_entry <= scrub_entry;
-  end
-
-  assign scrub1_hit = scrub1_link ? link_write && link_write_address == scrub1_entry :
-                                    data_write && data_write_address == scrub1_entry;
-
-  // scrub stage two
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub2_valid <= 1'b0;
-    end else begin
-      scrub2_valid <= scrub1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    scrub2_link <= scrub1_link;
-    scrub2_entry <= scrub1_entry;
-    scrub2_written <= scrub1_hit;
-  end
-
-  assign scrub2_corrected = scrub2_link ? link2_corrected : data2_corrected;
-  assign scrub2_uncorrectable = scrub2_link ? link2_uncorrectable : data2_uncorrectable;
-  assign scrub2_data = scrub2_link ? RECORD_W'(link2_link) : data2_record;
-
-  always_comb begin
-    scrub2_hit = data_write && data_write_address == scrub2_entry;
-    if (scrub2_link) begin
-      scrub2_hit = link_write && link_write_address == scrub2_entry;
-    end
-    scrub2_hit = scrub2_hit || scrub2_written;
-  end
-
-  assign scrub2_writeback = scrub2_corrected && !scrub2_uncorrectable;
-
-  // Results stay in order, so a result joins the queue whenever the queue is not empty.
-  assign scrub2_stays = scrub2_valid && (scrub2_writeback || scrub_queued[0]);
-  assign scrub2_done = scrub2_valid && !scrub2_stays;
-  assign scrub_queue_leave = scrub_queued[0] &&
-      (!writeback_request || writeback_data_grant || writeback_link_grant);
-  assign scrub_queue_slot = scrub_queue_leave ? scrub_queued[1] : scrub_queued[0];
-
-  always_comb begin
-    for (int index = 0; index < SCRUB_DEPTH; index++) begin
-      scrub_queue_hit[index] = scrub_queue_link[index] ?
-          link_write && link_write_address == scrub_queue_entry[index] :
-          data_write && data_write_address == scrub_queue_entry[index];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_queued <= '0;
-    end else begin
-      if (scrub_queue_leave) begin
-        scrub_queued[0] <= scrub_queued[1] || (scrub2_stays && scrub_queued[0]);
-        scrub_queued[1] <= scrub2_stays && scrub_queued[1];
-      end else if (scrub2_stays) begin
-        scrub_queued[scrub_queue_slot] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < SCRUB_DEPTH; index++) begin
-      scrub_queue_written[index] <= scrub_queue_written[index] || scrub_queue_hit[index];
-    end
-    if (scrub_queue_leave) begin
-      scrub_queue_link[0] <= scrub_queue_link[1];
-      scrub_queue_entry[0] <= scrub_queue_entry[1];
-      scrub_queue_corrected[0] <= scrub_queue_corrected[1];
-      scrub_queue_uncorrectable[0] <= scrub_queue_uncorrectable[1];
-      scrub_queue_written[0] <= scrub_queue_written[1] || scrub_queue_hit[1];
-      scrub_queue_data[0] <= scrub_queue_data[1];
-    end
-    if (scrub2_stays) begin
-      scrub_queue_link[scrub_queue_slot] <= scrub2_link;
-      scrub_queue_entry[scrub_queue_slot] <= scrub2_entry;
-      scrub_queue_corrected[scrub_queue_slot] <= scrub2_corrected;
-      scrub_queue_uncorrectable[scrub_queue_slot] <= scrub2_uncorrectable;
-      scrub_queue_written[scrub_queue_slot] <= scrub2_hit;
-      scrub_queue_data[scrub_queue_slot] <= scrub2_data;
-    end
-  end
+  // scrub pipeline and write-back queue
+  khb_bank_scrub u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_data_grant(scrub_data_grant),
+      .scrub_link_grant(scrub_link_grant),
+      .scrub_link(scrub_link),
+      .scrub_entry(scrub_entry),
+      .data_write(data_write),
+      .data_write_address(data_write_address),
+      .link_write(link_write),
+      .link_write_address(link_write_address),
+      .data2_corrected(data2_corrected),
+      .data2_uncorrectable(data2_uncorrectable),
+      .data2_record(data2_record),
+      .link2_corrected(link2_corrected),
+      .link2_uncorrectable(link2_uncorrectable),
+      .link2_link(link2_link),
+      .data_port_free(data_port_free),
+      .link_port_free(link_port_free),
+      .writeback_data_grant(writeback_data_grant),
+      .writeback_link_grant(writeback_link_grant),
+      .writeback_entry(writeback_entry),
+      .writeback_data(writeback_data),
+      .scrub_room(scrub_room),
+      .scrub_done(bank_bus.scrub_done),
+      .scrub_corrected(bank_bus.scrub_corrected),
+      .scrub_uncorrectable(bank_bus.scrub_uncorrectable),
+      .scrub_written(bank_bus.scrub_written)
+  );
 
   assign bank_bus.scrub_ready = scrub_ready;
-  assign bank_bus.scrub_done = scrub2_done || scrub_queue_leave;
-  assign bank_bus.scrub_corrected = scrub_queue_leave ? scrub_queue_corrected[0] : scrub2_corrected;
-  assign bank_bus.scrub_uncorrectable = scrub_queue_leave ? scrub_queue_uncorrectable[0] :
-      scrub2_uncorrectable;
-  assign bank_bus.scrub_written = scrub_queue_leave && scrub_queue_written[0] &&
-      scrub_queue_corrected[0] && !scrub_queue_uncorrectable[0];
 
 endmodule
