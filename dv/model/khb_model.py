@@ -149,7 +149,7 @@ REBUILD_CYCLES = BANK_DEPTH
 REBUILD_LIMIT = BANK_DEPTH + 2 * PHASES
 AUDIT_PASSES = 2
 RECOUNT_CYCLES = 16
-SHARED_READ_LAG = (1, 2)
+SHARED_READ_LAG = (0, 1)
 PREFETCH_DEPTH = 2
 PREFETCH_SETTLE = PHASES
 UPSET_COUNTERS = 11
@@ -1423,7 +1423,8 @@ class KhbModel:
             self.relax_header = True
 
     def _shared_upset(self, cycle: int, double: bool) -> None:
-        # the codeword is read in one of the next cycles, and a double error untrusts it until the recount ends
+        # a register deposit is seen by the decoder in its own cycle, or at the latest in the next one, and a
+        # double error untrusts the count until the recount ends
         first = (cycle + SHARED_READ_LAG[0], cycle + SHARED_READ_LAG[1])
         if not double:
             self.counters[ADDRESS_CORRECTED + 4 * UPSET_COUNTERS].add(first[0], first[1] + COUNTER_LAG)

@@ -1093,8 +1093,8 @@ def test_two_broken_lists_lose_two_records(columns, truncated, problem):
 # counter upsets, banks out of service and prefetched entries
 
 def shared_model():
-    # column 0 holds 70 entries, six above its reserve, when the shared count turns uncorrectable at the end of
-    # cycle 160: it is read in 161 or 162 and recounted up to 177 or 178
+    # column 0 holds 70 entries, six above its reserve, when the shared count turns uncorrectable in cycle
+    # 160: it is first read uncorrectable in 160 or 161 and recounted up to 176 or 177
     model = fresh(latency=500)
     decisions, _ = fill(model, 0, 70)
     assert decisions == [Decision.ADMIT] * 70
@@ -1109,9 +1109,9 @@ def shared_model():
 @pytest.mark.parametrize("time, column, decision", [
     (Time(20, 0), 0, Decision.REFUSE),
     (Time(20, 4), 1, Decision.ADMIT),
-    (Time(21, 7), 0, Decision.REFUSE),
-    (Time(22, 0), 0, Decision.EITHER),
-    (Time(22, 1), 0, Decision.ADMIT),
+    (Time(21, 4), 0, Decision.REFUSE),
+    (Time(21, 7), 0, Decision.EITHER),
+    (Time(22, 0), 0, Decision.ADMIT),
 ])
 def test_shared_count_recount_refuses_above_reserve(time, column, decision):
     model = shared_model()
