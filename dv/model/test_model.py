@@ -15,10 +15,12 @@ from model.khb_model import (  # noqa: E402
     ADDRESS_THRESHOLD,
     ADDRESS_TRIGGERS_ACCEPTED,
     ADDRESS_TRIGGERS_LOST,
+    ADDRESS_UNCORRECTABLE,
     ADDRESS_WINDOW,
     CHANNEL_EVENT,
     CHANNEL_SERVICE,
     Decision,
+    IdleOutcome,
     KhbModel,
     Range,
     Time,
@@ -164,10 +166,11 @@ def test_reserve_against_full_pool():
     assert decisions[:975] == [Decision.ADMIT] * 975
     assert decisions[975] == Decision.REFUSE
 
-    # pool 0: every shared entry is over capacity, reserves still hold
+    # pool 0: every shared entry is over capacity, and a reserve holds only while the 975 + k entries in
+    # lists leave the last bank a free entry, so from the 50th record of column 1 it may be full
     model.bank_quarantined(Time(last.crossing + 1, 0), 1)
     decisions, last = fill(model, 1, 66, first_crossing=last.crossing + 2)
-    assert decisions == [Decision.ADMIT] * 64 + [Decision.REFUSE] * 2
+    assert decisions == [Decision.ADMIT] * 49 + [Decision.EITHER] * 17
     decisions, last = fill(model, 0, 1, first_crossing=last.crossing + 1)
     assert decisions == [Decision.REFUSE]
 
@@ -791,13 +794,14 @@ def test_cut_copy_counts_no_cap_drops():
 
 # quarantine, rebuild and audit
 
-def walk_model():
+def walk_model(broken=("link1",)):
     # crossing 10 at latency 4: columns 1, 2 and 3 before the deposit, column 4 after it
     model = fresh(latency=4)
     for phase, column in ((0, 1), (1, 2), (2, 3)):
         model.send(Time(10, phase), column, record(column, 10))
         assert model.take(Time(10, phase), column).decision == Decision.ADMIT
-    model.upset(Time(10, 4), "link1", 300, [0, 1], slot=10)
+    for memory in broken:
+        model.upset(Time(10, 4), memory, 300, [0, 1], slot=10)
     model.send(Time(10, 6), 4, record(4, 10))
     assert model.take(Time(10, 7), 4).decision == Decision.ADMIT
     assert model.trigger(Time(14, 1), 0x44).crossing == 10
@@ -977,3 +981,195 @@ def test_refusal_count_settles_the_edge_take(value, decision):
     assert model.refusals_seen(Time(41, 2), 0, value) == 1
     assert edge.decision == decision
     assert model.counter(ADDRESS_REFUSED, Time(42, 0)) == Range(value, value)
+
+
+# slots that hold no crossing
+
+def idle_model(memory, passes, scrubber=True):
+    # latency 4: the deposit at the end of cycle 80 goes into slot 100, which holds no crossing, and crossing
+    # 100 opens in cycle 800, so a walker grant presented by cycle 799 must come from a pass ending by 798
+    model = KhbModel(scrubber=scrubber)
+    model.monitor_expiry()
+    model.monitor_index_passes()
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 4)
+    model.ready(Time(0, 1))
+    feed_moves(model, 80)
+    model.upset(Time(10, 0), memory, 100, [0, 1])
+    for end in passes:
+        feed_moves(model, end)
+        model.index_pass_ended(end)
+    feed_moves(model, 800)
+    return model
+
+
+def idle_take(model):
+    model.send(Time(100, 0), 3, record(1, 100))
+    return model.take(Time(100, 0), 3).decision
+
+
+@pytest.mark.parametrize("passes, outcome, decision, counted", [
+    ((82, 798), IdleOutcome.ZEROED, Decision.ADMIT, Range(0, 1)),
+    ((300, 700), IdleOutcome.ZEROED, Decision.ADMIT, Range(0, 1)),
+    ((81, 700), IdleOutcome.OPEN, Decision.EITHER, Range(0, 0xFFFF)),
+    ((82, 799), IdleOutcome.OPEN, Decision.EITHER, Range(0, 0xFFFF)),
+    ((), IdleOutcome.OPEN, Decision.EITHER, Range(0, 0xFFFF)),
+])
+def test_idle_slot_counts_cleared_by_walker(passes, outcome, decision, counted):
+    model = idle_model("count", passes)
+    assert idle_take(model) == decision
+    assert [deposit.outcome for deposit in model.idle_deposits] == [outcome]
+    assert model.idle_deposits[0].crossing == 100
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 8, Time(101, 0)) == counted
+    assert model.errors == []
+
+
+def test_idle_slot_counts_kept_without_scrubber():
+    model = idle_model("count", (300, 700), scrubber=False)
+    assert idle_take(model) == Decision.REFUSE
+    assert [deposit.outcome for deposit in model.idle_deposits] == [IdleOutcome.KEPT]
+
+
+@pytest.mark.parametrize("passes, errors", [((300, 700), 1), ((300, 799), 0)])
+def test_idle_slot_list_quarantines_only_when_open(passes, errors):
+    model = idle_model("list2", passes)
+    assert idle_take(model) == (Decision.ADMIT if errors else Decision.EITHER)
+    model.bank_quarantined(Time(100, 3), 2, since=Time(100, 1))
+    assert len(model.errors) == errors
+    assert all("no uncorrectable word deposited" in error for error in model.errors)
+
+
+def test_released_slot_holds_no_crossing():
+    # crossing 5 moved the expiry pointer on in cycle 88, so slot 5 in cycle 160 waits for crossing 517,
+    # while slot 18 holds the open crossing 18
+    model = KhbModel(scrubber=True)
+    model.monitor_expiry()
+    model.monitor_index_passes()
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 4)
+    model.ready(Time(0, 1))
+    feed_moves(model, 160)
+    model.upset(Time(20, 0), "count", 5, [0, 1])
+    model.upset(Time(20, 0), "count", 18, [0, 1])
+    assert [(deposit.slot, deposit.crossing) for deposit in model.idle_deposits] == [(5, 517)]
+    model.send(Time(20, 1), 3, record(1, 18))
+    assert model.take(Time(20, 1), 3).decision == Decision.REFUSE
+
+
+def test_walk_losses_are_the_records_before_the_deposit():
+    model = walk_model()
+    records, least = model.walk_losses(10)
+    assert sorted(records) == [(column, record(column, 10)) for column in (1, 2, 3)]
+    assert least == 1
+    assert model.walk_losses(11) == ([], 0)
+
+
+def test_one_record_behind_the_break_is_the_loss():
+    # only column 1 is taken before the deposit, so its record is exactly what the walk loses
+    model = fresh(latency=4)
+    model.send(Time(10, 0), 1, record(1, 10))
+    assert model.take(Time(10, 0), 1).decision == Decision.ADMIT
+    model.upset(Time(10, 3), "link0", 5, [0, 1], slot=10)
+    for phase, column in ((4, 2), (7, 3)):
+        model.send(Time(10, phase), column, record(column, 10))
+        assert model.take(Time(10, phase), column).decision == Decision.ADMIT
+    assert model.walk_losses(10) == ([(1, record(1, 10))], 1)
+
+
+@pytest.mark.parametrize("columns, truncated, problem", [
+    ((3, 4), 0b0110, None),
+    ((2, 3, 4), 1 << 1, "went past an uncorrectable link word"),
+])
+def test_two_broken_lists_lose_two_records(columns, truncated, problem):
+    model = walk_model(broken=("link1", "link2"))
+    assert model.walk_losses(10)[1] == 2
+    words = [encode_header(0x44, 10, 1), encode_summary(0x44, True, False, False, len(columns), truncated)]
+    words += [encode_record(False, column, record(column, 10)) for column in columns]
+    problems = send_words(model, Time(16, 0), words)
+    if problem is None:
+        assert problems == []
+    else:
+        assert any(problem in text for text in problems), problems
+
+
+# counter upsets, banks out of service and prefetched entries
+
+def shared_model():
+    # column 0 holds 70 entries, six above its reserve, when the shared count turns uncorrectable in cycle
+    # 160: it is first read uncorrectable in 160 or 161 and recounted up to 176 or 177
+    model = fresh(latency=500)
+    decisions, _ = fill(model, 0, 70)
+    assert decisions == [Decision.ADMIT] * 70
+    model.send(Time(19, 7), 0, record(1, 19))
+    before = model.take(Time(19, 7), 0)
+    assert before.decision == Decision.ADMIT
+    model.upset(Time(20, 0), "shared", 0, [0, 1])
+    assert before.decision == Decision.EITHER and model.relaxed_takes == [before]
+    return model
+
+
+@pytest.mark.parametrize("time, column, decision", [
+    (Time(20, 0), 0, Decision.REFUSE),
+    (Time(20, 4), 1, Decision.ADMIT),
+    (Time(21, 4), 0, Decision.REFUSE),
+    (Time(21, 7), 0, Decision.EITHER),
+    (Time(22, 0), 0, Decision.ADMIT),
+])
+def test_shared_count_recount_refuses_above_reserve(time, column, decision):
+    model = shared_model()
+    model.send(time, column, record(2, time.crossing))
+    assert model.take(time, column).decision == decision
+
+
+def test_shared_count_upset_counts_once():
+    model = shared_model()
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(20, 1)) == Range(0, 1)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(22, 0)) == Range(1, 1)
+    assert model.shared_count(Time(23, 0)) == Range(6, 7)
+
+
+def banks_out_model():
+    model = fresh(latency=500)
+    for bank in (1, 2, 3):
+        model.upset(Time(0, 1), f"link{bank}", 5, [0, 1])
+    for bank in (1, 2, 3):
+        model.bank_quarantined(Time(0, 2 + bank), bank)
+    return model
+
+
+def test_last_bank_takes_reserves_only():
+    # pool capacity 0 with three banks out: column 0 gets its reserve of 64 and no more
+    model = banks_out_model()
+    decisions, last = fill(model, 0, 66)
+    assert decisions == [Decision.ADMIT] * 64 + [Decision.REFUSE] * 2
+    assert model.errors == []
+
+
+def test_no_bank_in_service_refuses_everything():
+    model = banks_out_model()
+    model.upset(Time(1, 0), "link0", 5, [0, 1])
+    model.bank_quarantined(Time(1, 1), 0)
+    decisions, last = fill(model, 2, 3, first_crossing=2)
+    assert decisions == [Decision.REFUSE] * 3
+    model.send(Time(4, 0), 3, record(1, 511))
+    assert model.take(Time(4, 0), 3).decision == Decision.LATE
+    assert model.counter(ADDRESS_REFUSED + 4 * 2, Time(6, 0)) == Range(3, 3)
+
+
+@pytest.mark.parametrize("scrubber, entry, taken, quarantine_allowed", [
+    (True, 0, False, False),
+    (True, 1, False, False),
+    (True, 2, False, True),
+    (True, 0, True, True),
+    (False, 1, False, False),
+])
+def test_prefetched_link_word(scrubber, entry, taken, quarantine_allowed):
+    # after the sweep at reset the prefetch of every bank holds entries 0 and 1 until a record is placed
+    model = KhbModel(scrubber=scrubber)
+    model.ready(Time(0, 0))
+    if taken:
+        model.send(Time(1, 0), 4, record(1, 1))
+        assert model.take(Time(1, 0), 4).decision == Decision.ADMIT
+    model.upset(Time(2, 0), "link2", entry, [0, 1])
+    model.bank_quarantined(Time(3, 0), 2, since=Time(2, 1))
+    assert (model.errors == []) == quarantine_allowed
+    expected = Range(0, 0xFFFF) if scrubber or quarantine_allowed else Range(0, 0)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 6, Time(4, 0)) == expected
