@@ -11,3 +11,4 @@ rtl/checkers/khb_service_checker.sv
 rtl/checkers/khb_timebase_checker.sv
 rtl/checkers/khb_scrubber_checker.sv
 rtl/checkers/khb_audit_checker.sv
+rtl/checkers/khb_plan_cover.sv

@@ -12,14 +12,14 @@ from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 TESTS = Path(__file__).resolve().parent
-BUILD = Path(os.environ.get("KHB_BUILD_DIR", "build"))
-if not BUILD.is_absolute():
-    BUILD = ROOT / BUILD
-BUILD = BUILD / "top"
 
-for path in (TESTS, ROOT / "dv" / "tb", ROOT / "dv"):
+for path in (TESTS, ROOT / "dv" / "tb", ROOT / "dv", ROOT / "dv" / "coverage"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
+
+import coverage_build  # noqa: E402
+
+BUILD = coverage_build.build_root() / "top"
 
 VARIANTS = {
     "default": {"TRIPLICATE": 1, "SCRUBBER": 1},
@@ -140,7 +140,7 @@ class Simulations:
                     sources=file_list("khb.f") + file_list("khb_checkers.f"),
                     hdl_toplevel="khb_top",
                     parameters=VARIANTS[variant],
-                    build_args=BUILD_ARGS,
+                    build_args=BUILD_ARGS + coverage_build.BUILD_ARGS,
                     build_dir=BUILD / variant,
                     timescale=("1ns", "1ps"),
                     log_file=BUILD / f"{variant}.build.log",
@@ -172,7 +172,8 @@ class Simulations:
                 test_dir=run_dir,
                 results_xml=str(results),
                 seed=seed,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+                + coverage_build.plusargs(f"top-{variant}-{testcase}"),
                 extra_env={
                     "KHB_SCRUBBER": str(VARIANTS[variant]["SCRUBBER"]),
                     "KHB_TRIPLICATE": str(VARIANTS[variant]["TRIPLICATE"]),

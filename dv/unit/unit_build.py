@@ -1,4 +1,3 @@
-import os
 import re
 import sys
 from pathlib import Path
@@ -6,6 +5,10 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 REPOSITORY = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPOSITORY / "dv" / "coverage"))
+
+import coverage_build  # noqa: E402
+
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal"]
 
 
@@ -38,14 +41,15 @@ class UnitBuild:
         self.toplevel = toplevel
         self.test_module = f"{name}_tests"
         self.seed = seed
-        self.build_dir = Path(os.environ.get("KHB_BUILD_DIR", "build")).resolve() / f"unit_{name}"
+        self.name = name
+        self.build_dir = coverage_build.build_root() / f"unit_{name}"
         if str(self.folder) not in sys.path:
             sys.path.insert(0, str(self.folder))
         self.runner = get_runner("verilator")
         self.runner.build(
             sources=unit_sources(rtl_folders) + [self.folder / f"{toplevel}.sv"],
             hdl_toplevel=toplevel,
-            build_args=BUILD_ARGS,
+            build_args=BUILD_ARGS + coverage_build.BUILD_ARGS,
             build_dir=self.build_dir,
         )
 
@@ -58,7 +62,8 @@ class UnitBuild:
                 test_dir=self.build_dir,
                 build_dir=self.build_dir,
                 results_xml=str(self.build_dir / f"{testcase}.xml"),
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"],
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"]
+                + coverage_build.plusargs(f"unit-{self.name}-{testcase}"),
             )
         except SystemExit as error:
             raise AssertionError(f"{testcase} failed in simulation") from error

@@ -1,5 +1,5 @@
-import os
 import random
+import sys
 from collections import deque
 from pathlib import Path
 
@@ -9,6 +9,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from cocotb_tools.runner import get_results, get_runner
 
 REPOSITORY = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPOSITORY / "dv" / "coverage"))
+
+import coverage_build  # noqa: E402
+
 CLOCK_NS = 4
 SEED = 20262
 EVENT = 0
@@ -269,7 +273,7 @@ async def credits_and_share(dut):
 
 
 def test_khb_output():
-    build_dir = Path(os.environ.get("KHB_BUILD_DIR", "build")) / "unit_output"
+    build_dir = coverage_build.build_root() / "unit_output"
     sources = [
         REPOSITORY / "rtl/common/khb_pkg.sv",
         REPOSITORY / "rtl/interfaces/khb_stream_if.sv",
@@ -281,7 +285,8 @@ def test_khb_output():
     runner.build(
         sources=sources,
         hdl_toplevel="khb_output_harness",
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal"],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal"]
+        + coverage_build.BUILD_ARGS,
         build_dir=build_dir,
     )
     results = runner.test(
@@ -289,7 +294,8 @@ def test_khb_output():
         test_module="test_khb_output",
         test_dir=build_dir,
         build_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+        + coverage_build.plusargs("unit-output"),
     )
     tests, failed = get_results(results)
     assert tests == 1 and failed == 0
