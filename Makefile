@@ -19,7 +19,7 @@ PARAMS_lite := -GTRIPLICATE=0 -GSCRUBBER=0
 SLANG_PARAMS_default := -G TRIPLICATE=1 -G SCRUBBER=1
 SLANG_PARAMS_lite := -G TRIPLICATE=0 -G SCRUBBER=0
 
-.PHONY: all lint elab test mutants clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: all lint elab test coverage coverage-report mutants clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint elab test
 
@@ -42,6 +42,19 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 test:
 	KHB_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n $(JOBS) --dist loadfile -rfEx \
 		--junitxml=$(BUILD_DIR)/test-results.xml dv
+
+# line, branch and cover-point coverage of an instrumented run of the whole test suite
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	rm -rf $(COVERAGE_DIR)/data
+	$(MAKE) test KHB_COVERAGE=1 || { $(MAKE) coverage-report; exit 1; }
+	$(MAKE) coverage-report
+
+coverage-report:
+	@mkdir -p $(COVERAGE_DIR)
+	set -o pipefail; $(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/data \
+		--uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/report.txt
 
 clean:
 	rm -rf $(BUILD_DIR)
