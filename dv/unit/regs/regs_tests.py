@@ -1,0 +1,103 @@
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+CLOCK_NS = 4
+COUNTER_MAX = 65535
+ADDRESS_PROTOCOL_ERRORS = 0x100
+ADDRESS_CREDIT_ERRORS = 0x118
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.paddr.value = 0
+    dut.pwdata.value = 0
+    dut.phase.value = 0
+    dut.protocol_error.value = 0
+    dut.credit_error.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def access(dut, write, address, data=0):
+    await FallingEdge(dut.clk)
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = int(write)
+    dut.paddr.value = address
+    dut.pwdata.value = data
+    await FallingEdge(dut.clk)
+    dut.penable.value = 1
+    for _ in range(100):
+        await ReadOnly()
+        if int(dut.pready.value):
+            result = int(dut.prdata.value), int(dut.pslverr.value)
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError(f"no pready for address {address:#x}")
+    await FallingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    return result
+
+
+async def read(dut, address):
+    value, error = await access(dut, False, address)
+    assert not error, f"PSLVERR on a read of {address:#x}"
+    return value
+
+
+async def pulse(dut, signal, value, cycles):
+    await FallingEdge(dut.clk)
+    signal.value = value
+    await ClockCycles(dut.clk, cycles, rising=False)
+    signal.value = 0
+
+
+@cocotb.test()
+async def counter_saturates(dut):
+    await start(dut)
+    await pulse(dut, dut.protocol_error, 1, 1000)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == 1000, f"PROTOCOL_ERRORS {count} after 1000 pulses"
+
+    # past the top of the counter
+    await pulse(dut, dut.protocol_error, 1, COUNTER_MAX)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == COUNTER_MAX, f"PROTOCOL_ERRORS {count} after {COUNTER_MAX + 1000} pulses"
+    await pulse(dut, dut.protocol_error, 1, 10)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == COUNTER_MAX, f"PROTOCOL_ERRORS {count} did not hold at the top"
+
+    # any write clears
+    _, error = await access(dut, True, ADDRESS_PROTOCOL_ERRORS, 0x1234)
+    assert not error, "PSLVERR on a counter write"
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == 0, f"PROTOCOL_ERRORS {count} after a clearing write"
+
+
+@cocotb.test()
+async def credit_errors_of_both_channels(dut):
+    await start(dut)
+
+    # one excess credit on each channel in the same cycle counts two
+    await pulse(dut, dut.credit_error, 3, 100)
+    count = await read(dut, ADDRESS_CREDIT_ERRORS)
+    assert count == 200, f"CREDIT_ERRORS {count} after 100 cycles with an excess credit on both channels"
+    await pulse(dut, dut.credit_error, 1, 7)
+    count = await read(dut, ADDRESS_CREDIT_ERRORS)
+    assert count == 207, f"CREDIT_ERRORS {count} after 7 more on one channel"
+
+    # 65,534 and then two at once saturates
+    await pulse(dut, dut.credit_error, 2, (COUNTER_MAX - 1 - 207))
+    count = await read(dut, ADDRESS_CREDIT_ERRORS)
+    assert count == COUNTER_MAX - 1, f"CREDIT_ERRORS {count} one below the top"
+    await pulse(dut, dut.credit_error, 3, 1)
+    count = await read(dut, ADDRESS_CREDIT_ERRORS)
+    assert count == COUNTER_MAX, f"CREDIT_ERRORS {count} after two counts at one below the top"

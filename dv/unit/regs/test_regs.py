@@ -1,0 +1,20 @@
+from pathlib import Path
+
+import pytest
+from unit_build import UnitBuild
+
+UNIT_FOLDERS = ("rtl/common/", "rtl/interfaces/", "rtl/regs/")
+TESTS = [
+    "counter_saturates",
+    "credit_errors_of_both_channels",
+]
+
+
+@pytest.fixture(scope="module")
+def built():
+    return UnitBuild(Path(__file__).parent, "regs", UNIT_FOLDERS, "khb_regs_unit", 20266)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_regs(built, testcase):
+    built.run(testcase)
