@@ -68,3 +68,131 @@ cover property that is never hit fails the target. The test plan's cover
 points that no unit checker states are in ``khb_plan_cover``, which is bound
 to ``khb_top`` and therefore counts in the top-level tests only.
 
+The plan's cover points and the cover properties that count them are these.
+The counts are those of the last ``make coverage`` run given under Results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test plan item
+     - cover properties
+   * - trigger landing on a crossing as it expires
+     - ``trigger_on_expiring_crossing``: a trigger accepted in phase 7 for
+       crossing c, the trigger pointer moving past c at the next boundary,
+       and then the release of c
+   * - back-to-back triggers with overlapping windows
+     - ``back_to_back_overlapping_windows``: a trigger accepted for the
+       crossing after that of the previous accepted trigger, whose window was
+       2 or more
+   * - scrub correction meeting a read and a release of the same word
+     - ``correction_meets_read`` and ``correction_meets_release`` of the bank
+       checker
+   * - crossing-counter wrap
+     - ``write_pointer_wrap``, and ``trigger_pointer_wrap`` and
+       ``expiry_pointer_wrap`` after the write pointer has wrapped once
+   * - quota change while the pool is full
+     - ``quota_change_pool_full``: the quotas in force change while the shared
+       count equals the pool capacity
+   * - reset in mid-traffic
+     - ``reset_with_column_record``, ``reset_with_trigger_queued`` and
+       ``reset_with_word_waiting``: the first reset cycle, with ``ready``
+       high, finds a record in a column FIFO, a trigger in the queue or a word
+       offered to the output link
+   * - an access on every port in the first cycle after reset
+     - ``after_reset_column``, ``after_reset_trigger``,
+       ``after_reset_output_credit`` and ``after_reset_apb`` (a completed
+       transfer)
+   * - an access on every port in the first cycle with ``ready`` high
+     - ``ready_rise_column``, ``ready_rise_trigger``,
+       ``ready_rise_output_credit`` and ``ready_rise_apb``
+   * - both output channels backlogged with the service share taken
+     - ``service_share_taken_cover``: both channels eligible and the service
+       word sent
+   * - each quarantine cause
+     - a bank in service quarantined by an uncorrectable list codeword read
+       by admission, release or the crossing reader
+       (``quarantine_admission_list_word``, ``quarantine_release_list_word``,
+       ``quarantine_reader_list_word``), an uncorrectable link word read by a
+       walk, a free-list pop or a scrub (``quarantine_walk_link_word``,
+       ``quarantine_pop_link_word``, ``quarantine_scrub_link_word``), an
+       uncorrectable free-list register (``quarantine_free_list_register``),
+       an uncorrectable list codeword found by the index walker
+       (``quarantine_scrubbed_slot``) and a free-count difference at the
+       audit (``quarantine_free_count_mismatch``)
+   * - rebuild start and end
+     - ``rebuild_started`` and ``rebuild_ended`` (the last entry of the relink
+       sweep that a rebuild started)
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` over 215 tests (214
+passed and one expected failure, listed as a known issue in the README). The
+36 excluded lines are the constant functions that build the SECDED matrices
+and the check width (``khb_pkg``, ``khb_secded_encode``,
+``khb_secded_decode``). They are evaluated at elaboration to set parameters
+and never run during simulation.
+
+=================================== ================= =================
+runs                                lines             branches
+=================================== ================= =================
+top level, default build            1,525 of 1,538    646 of 657
+top level, lite build               1,320 of 1,345    541 of 559
+unit tests                          1,375 of 1,444    571 of 617
+all runs merged                     1,534 of 1,538    653 of 657
+                                    (99.7%)           (99.4%)
+=================================== ================= =================
+
+Every unit reaches 100% of its lines and branches except these:
+
+=========== =============== =============== ==================================================
+unit        lines           branches        not reached
+=========== =============== =============== ==================================================
+bank        259 of 260      100 of 101      a free-list pop, one cycle after its issue, on the
+                                            free-list tail while a splice writes the tail's
+                                            link
+common      70 of 70        36 of 37        a coded register that holds an uncorrectable word
+                                            and is not loaded in the cycle
+scrubber    190 of 193      96 of 98        the default arms of the audit and rebuild state
+                                            machines
+=========== =============== =============== ==================================================
+
+The default arm of the rebuild state machine cannot be taken, because its four
+states use every code of the 2-bit state. The default arm of the audit state
+machine is taken only from one of the three unused codes of its state, which no
+test can put there. The coded register case is exercised by the common unit
+testbench, whose build does not take the coverage switch, and the top-level
+tests have no access path into the coded registers.
+
+Of the 35 cover points, 27 were hit. These were never hit, so ``make
+coverage`` fails:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover point
+     - what is missing
+   * - ``quota_change_pool_full``
+     - The quota test changes quotas while the threshold test refuses the hot
+       columns, with shared entries still free.
+   * - ``ready_rise_column``, ``ready_rise_trigger``,
+       ``ready_rise_output_credit``, ``ready_rise_apb``
+     - The reset test reaches the ports one or more cycles after the first
+       cycle with ``ready`` high.
+   * - ``quarantine_release_list_word``
+     - Every uncorrectable list codeword in the tests is read first by
+       admission, the crossing reader or the index walker.
+   * - ``quarantine_free_list_register``
+     - No test can place an uncorrectable word in a free-list register.
+   * - ``quarantine_free_count_mismatch``
+     - No top-level test makes the audit find a bank whose entries do not add
+       up to 1,024.
+
+An instrumented run takes about as long as a plain one, because the
+simulations spend most of their time in the Python testbench. The 62
+top-level simulations took 1,670 s instrumented and 2,157 s plain on a shared
+machine whose load varied by more than that. ``make test KHB_COVERAGE=1``
+followed by ``make coverage-report`` therefore gives the test results and the
+coverage report from one run of the suite.

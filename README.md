@@ -40,7 +40,7 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
   of service until reset.
 
 The interface, register map and error behaviour are specified in `doc/interface.rst`. The review findings and the
-tests that cover them are in `doc/design_review.rst`.
+tests that cover them are in `doc/design_review.rst`, and the coverage measure and cover points in `doc/verification.rst`.
 
 ## Layout
 
@@ -49,7 +49,8 @@ tests that cover them are in `doc/design_review.rst`.
 | `rtl/` | design sources, `khb.f` (design) and `khb_checkers.f` (bound assertion checkers), lint waivers |
 | `dv/model/` | transaction-level reference model of the block |
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench and tests |
-| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, matcher, output and scrubber |
+| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, ingress, matcher, output, registers, scrubber and timebase |
+| `dv/coverage/` | coverage switch of the simulation builds, coverage report and its exclusions |
 | `dv/formal/` | harness that builds the entry-holding units and the timebase at the proof size |
 | `dv/mutants/` | mutant table, its draw script, its runner and the equivalence proof of a surviving mutant |
 | `syn/` | Yosys synthesis script, SDC, OpenSTA script, cell report and three-copy check |
@@ -67,6 +68,8 @@ Python packages.
 | `make lint` | Verilator `-Wall` and slang on the default build and the build with `TRIPLICATE=0 SCRUBBER=0` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, both builds, fixed seeds, random initial state, assertions on |
+| `make coverage` | runs every test with instrumented builds (`KHB_COVERAGE=1`) and reports line, branch and cover-point coverage of the design, failing below 90% of lines or branches, on a cover point never hit or on missing data |
+| `make coverage-report` | the same report from the data of an earlier `make test KHB_COVERAGE=1` |
 | `make mutants` | applies the mutants of the units in `dv/mutants/units.txt` to copies and runs their tests |
 | `make synth` | maps both builds to the ASAP7 RVT slow-corner cells and the platform's fake RAM macros, reports cells per unit, and fails unless every triplicated register keeps three flip-flops per bit (one in the lite build) |
 | `make timing` | OpenSTA times the default netlist at 3,125 ps, slow corner, data pins only with an ideal clock, and fails on negative setup slack |
@@ -92,6 +95,7 @@ copies.
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
 | clock | 320 MHz in ASAP7 | worst setup slack +224 ps at 3,125 ps, slow corner, before placement with an ideal clock and no wires (path `paddr` to `prdata`); every unit met | `make timing` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit) | `make synth` |
+| coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,534 of 1,538 (99.7%), branches 653 of 657 (99.4%), both builds and the unit tests merged; 27 of 35 cover points hit, 8 never hit (see known issues) | `make coverage` |
 
 The lite build runs the same loss traffic with 807 single flips in memories only (`top_upset_target::upset_target_lite`).
 Without a scrubber a flip stays in its word until the word is read and rewritten, so flips accumulate in words that
@@ -118,7 +122,10 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | item | state |
 | --- | --- |
 | formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
-| coverage, layout | `make coverage` and `make pnr` do not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
+| layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
+| cover points | `make coverage` fails because 8 of its 35 cover points are never hit: a quota change while the shared pool is exactly full, an access on each port in the first cycle with `ready` high (four points), and the quarantine causes of a list codeword first read by release, an uncorrectable free-list register and a free-count difference at the audit. `doc/verification.rst` says what each lacks. |
+| protocol error count | `dv/unit/ingress::protocol_error_flood` fails as expected: with more than 255 records sent without a credit waiting for their pulse, the rest are not counted, so PROTOCOL_ERRORS ends below the number of records sent. |
+| unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
 | shared count upset | A double error in the shared pool count is never repaired, so decisions above the reserve use a wrong pool count until reset. Reloading it at the end of a trusted audit pass is the intended fix (design review S-4). |
