@@ -69,7 +69,8 @@ points that no unit checker states are in ``khb_plan_cover``, which is bound
 to ``khb_top`` and therefore counts in the top-level tests only.
 
 The plan's cover points and the cover properties that count them are these.
-The counts are those of the last ``make coverage`` run given under Results.
+``make coverage`` prints the count of each, per build and for the unit tests,
+together with the other cover properties of the checkers.
 
 .. list-table::
    :header-rows: 1
