@@ -1341,13 +1341,17 @@ class KhbModel:
             relaxed.append(take)
         return relaxed
 
-    def upset(self, time, memory: str, index: int, flipped_bits, slot: int | None = None) -> None:
+    def upset(self, time, memory: str, index: int, flipped_bits, slot: int | None = None,
+              miscorrected: bool = False) -> None:
         """The testbench flipped ``flipped_bits`` of one word at the end of ``time``.
 
         ``memory`` is ``data<b>``, ``link<b>``, ``list<b>``, ``count``,
         ``drop``, ``event_buffer``, ``trigger_queue`` or ``timebase`` and
         ``index`` the entry, slot, event buffer or queue index.  One flipped bit changes no delivered
-        record and only lets the corrected counter of the source count.  A
+        record and only lets the corrected counter of the source count.  With ``miscorrected`` the
+        flipped bits decode as a single error in another bit, so every read counts as corrected and
+        the word reads with wrong contents.  For a list word of a live slot the accounting audit then
+        finds that the entries of the bank do not add up, and the bank may be quarantined.  A
         pointer copy is rewritten at the next edge and counts exactly one in
         POINTER_DISAGREEMENTS.  Two flipped bits act as follows:
 
@@ -1388,6 +1392,11 @@ class KhbModel:
             return
         sources["shared"] = UPSET_COUNTERS
         source = sources[name]
+        if miscorrected:
+            self.counters[ADDRESS_CORRECTED + 4 * source].add(cycle, INFINITY, 0, COUNTER_MAX)
+            if name == "list":
+                self.quarantine_may |= 1 << bank
+            return
         address = ADDRESS_UNCORRECTABLE if double else ADDRESS_CORRECTED
         if name == "shared":
             self._shared_upset(cycle, double)

@@ -6,6 +6,7 @@ import pytest
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model.khb_model import (  # noqa: E402
+    ADDRESS_CORRECTED,
     ADDRESS_LATENCY,
     ADDRESS_QUOTA,
     ADDRESS_REFUSED,
@@ -1173,3 +1174,16 @@ def test_prefetched_link_word(scrubber, entry, taken, quarantine_allowed):
     assert (model.errors == []) == quarantine_allowed
     expected = Range(0, 0xFFFF) if scrubber or quarantine_allowed else Range(0, 0)
     assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 6, Time(4, 0)) == expected
+
+
+def test_miscorrected_list_word_counts_corrected_and_may_quarantine():
+    model = fresh(latency=20)
+    model.send(Time(10, 0), 1, record(1, 10))
+    assert model.take(Time(10, 0), 1).decision == Decision.ADMIT
+    model.upset(Time(10, 3), "list2", 10, [0, 1, 32], miscorrected=True)
+    model.send(Time(10, 4), 1, record(2, 10))
+    assert model.take(Time(10, 4), 1).decision == Decision.ADMIT
+    assert model.counter(ADDRESS_CORRECTED + 4 * 8, Time(12, 0)) == Range(0, 0xFFFF)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 8, Time(12, 0)) == Range(0, 0)
+    assert model.bank_quarantined(Time(12, 0), 2, since=Time(11, 0)) == []
+    assert model.errors == []

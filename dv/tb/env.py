@@ -229,8 +229,9 @@ class Environment:
         self.fired = []
         self.events.reset()
 
+    # inputs driven in the first cycle with ready high already meet it, so the rise goes ahead of them
     def _ready(self):
-        self.post(self.bench.cycle, lambda time: self.model.ready(time))
+        self.pending.append((self.bench.cycle, -1, lambda time: self.model.ready(time), ()))
 
     # the usage return of a release is free within a window, and the pointer copy lets the model pin it
     def _expiry_advanced(self, cycle):
@@ -360,10 +361,10 @@ class Environment:
     def _model_word(self, time, channel, data):
         self._collect(self.model.output_word(time, channel, data))
 
-    def upset(self, memory, index, bits, source, slot=None):
+    def upset(self, memory, index, bits, source, slot=None, miscorrected=False):
         def tell(time):
             if hasattr(self.model, "upset"):
-                self.model.upset(time, memory, index, bits, slot=slot)
+                self.model.upset(time, memory, index, bits, slot=slot, miscorrected=miscorrected)
             else:
                 self.model.upset_deposited(time, source, len(bits) > 1)
 

@@ -42,7 +42,7 @@ def late_address(column):
 
 
 async def started(dut, name, cycle_limit, latency=None, window=None, threshold=None, quotas=None, setup=None,
-                  observe_expiry=True):
+                  observe_expiry=True, scrub_interval=None):
     # configuration written right after reset is in force long before ready, so the trigger pointer never slews
     env = Environment(dut, name, cycle_limit)
     env.observe_expiry = observe_expiry
@@ -51,7 +51,8 @@ async def started(dut, name, cycle_limit, latency=None, window=None, threshold=N
     await env.start(wait_ready=False)
     bench = env.bench
     await bench.wait_until(lambda: bench.origin is not None and not bench.in_reset, 64, "reset released")
-    await env.configure(latency=latency, window=window, threshold=threshold, quotas=quotas, settle=False)
+    await env.configure(latency=latency, window=window, threshold=threshold, quotas=quotas,
+                        scrub_interval=scrub_interval, settle=False)
     await bench.wait_ready()
     return env
 

@@ -1,5 +1,6 @@
 import cocotb
 
+from model import Decision
 from scenario import (
     ADDRESS_CROSSINGS_LOST,
     ADDRESS_EVENTS_SENT,
@@ -14,7 +15,7 @@ from scenario import (
     started,
 )
 from traffic import Traffic, TriggerTraffic, random_payload, uniform_rates
-from upsets import Upsets
+from upsets import DOUBLE, Upsets, code_of, memory_handle
 from words import CHANNEL_EVENT, NUM_COLUMNS, NUM_SLOTS, PHASES
 
 EVENT_LATENCY_TARGET = 48
@@ -262,4 +263,91 @@ async def release_meets_admission(dut):
     refused = (await env.read(refused_address(5))).read_data - refused_before
     report(env, f"column 5 took {taken} records in the flood, refused {refused}")
     bench.check(taken - refused == 1600, f"column 5 admitted {taken - refused}, expected 1600")
+    await env.finish()
+
+
+# admitted records of columns 0 to 3 filling a pool of 2,048 one after the other at threshold 7, from
+# held < free x 8 with held the records above the reserve
+RESERVE = 64
+FILL_ORDER = ((0, RESERVE + 1821), (1, RESERVE + 202), (2, RESERVE + 23), (3, RESERVE + 2))
+FILL_EXTRA = 3
+POOL_THREE_BANKS = 2048
+QUOTA_LOWERED = 1000
+OFF_COLUMN = 5
+QUIET_COLUMN = 4
+EARLY_COLUMN = 6
+
+
+def shared_stored(env):
+    status, value, _ = code_of("shared").decode(int(memory_handle(env.dut, "shared", 0).value))
+    return status, value
+
+
+async def decided(env, sends, what):
+    """Sends ``count`` records on each column of ``sends`` and returns the model's admitted count per column."""
+    bench = env.bench
+    first = len(env.takes)
+    for column, count in sends:
+        for _ in range(count):
+            env.columns.send(column, random_payload(env.random))
+    total = sum(count for _, count in sends)
+    await bench.wait_until(env.columns.idle, (total // 2 + 64) * PHASES, f"{what} taken")
+    await bench.cycles(16)
+    for column, _ in sends:
+        await env.read(refused_address(column))
+    takes = env.takes[first:]
+    open_takes = [take for take in takes if take.decision not in (Decision.ADMIT, Decision.REFUSE)]
+    bench.check(not open_takes, f"{what}: {len(open_takes)} decisions not exact, first {open_takes[:1]}")
+    return {column: sum(1 for take in takes if take.column == column and take.decision is Decision.ADMIT)
+            for column, _ in sends}
+
+
+@cocotb.test()
+async def quota_change_exactly_full(dut):
+    env = await started(dut, "quota_change_exactly_full", 60000, latency=500, window=1, threshold=7,
+                        quotas={OFF_COLUMN: 0})
+    bench = env.bench
+    upsets = Upsets(env)
+    cocotb.start_soon(env.poll_status(1))
+
+    # bank 3 leaves service when it pops its third entry, after its first append
+    env.expect_unpredictable([ADDRESS_UNCORRECTABLE + 4 * UPSET_LINK3],
+                             "every read or pop of the bad link word counts until the bank is out of service")
+    await bench.wait_crossings(2)
+    upsets.double_in_data("link3", 2, low=4)
+    await bench.cycles(2)
+    for _ in range(8):
+        env.columns.send(EARLY_COLUMN, random_payload(env.random))
+    await bench.wait_until(lambda: env.quarantined & 0x8, 64 * PHASES, "bank 3 quarantined")
+    await bench.wait_until(env.columns.idle, 16 * PHASES, "early records taken")
+    await bench.wait_crossings(2)
+
+    # each column in turn takes what the threshold leaves it, and column 3 takes the last entries
+    for column, expected in FILL_ORDER:
+        admitted = (await decided(env, [(column, expected + FILL_EXTRA)], f"fill of column {column}"))[column]
+        refused = (await env.read(refused_address(column))).read_data
+        report(env, f"column {column}: model admits {admitted}, REFUSED {refused}")
+        bench.check(admitted == expected, f"column {column}: the model admits {admitted}, expected {expected}")
+        bench.check(refused == FILL_EXTRA, f"column {column}: REFUSED {refused}, expected {FILL_EXTRA}")
+    status, shared = shared_stored(env)
+    modelled = env.model.shared_count(env.now())
+    report(env, f"shared count {shared} with bank 3 out, model {modelled.low}..{modelled.high}")
+    bench.check(status != DOUBLE and shared == POOL_THREE_BANKS, f"shared count {shared}, the pool is not full")
+    bench.check(modelled.low == modelled.high == POOL_THREE_BANKS, f"model shared count {modelled}")
+
+    # a column that is off, then both quotas change while the pool is full
+    off = await decided(env, [(OFF_COLUMN, 2)], "records of the column that is off")
+    bench.check(off[OFF_COLUMN] == 0, f"column {OFF_COLUMN} admitted {off[OFF_COLUMN]} records with quota 0")
+    await env.write(quota_address(0), QUOTA_LOWERED)
+    await env.write(quota_address(OFF_COLUMN), 4096)
+    await bench.wait_crossings(2)
+    status, shared = shared_stored(env)
+    bench.check(shared == POOL_THREE_BANKS, f"shared count {shared} when the quotas came into force")
+
+    # the lowered quota refuses, the raised one gets its reserve and then meets the full pool
+    after = await decided(env, [(0, 3), (OFF_COLUMN, RESERVE + 2), (QUIET_COLUMN, 2), (3, 2)],
+                          "records after the quota change")
+    report(env, f"after the quota change the model admits {after}")
+    bench.check(after == {0: 0, OFF_COLUMN: RESERVE, QUIET_COLUMN: 2, 3: 0}, f"admitted after the change {after}")
+    await env.drain(4000)
     await env.finish()

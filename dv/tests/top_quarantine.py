@@ -2,6 +2,7 @@ import cocotb
 
 from model import Decision
 from scenario import (
+    ADDRESS_CORRECTED,
     ADDRESS_ID,
     ADDRESS_LATENCY,
     ADDRESS_SCRUB_INTERVAL,
@@ -15,7 +16,7 @@ from scenario import (
     trigger_crossing,
 )
 from traffic import Traffic, random_payload, uniform_rates
-from upsets import DOUBLE, Upsets, code_of, flip, memory_handle, upset_source
+from upsets import DOUBLE, SINGLE, Upsets, code_of, flip, memory_handle, upset_source
 from words import NUM_COLUMNS, NUM_SLOTS, PHASES
 
 NUM_BANKS = 4
@@ -633,5 +634,141 @@ async def last_bank_in_service(dut):
         takes = await flood_every_column(env, "after reset")
         bench.check(all(take.decision in (Decision.ADMIT, Decision.LATE) for take in takes),
                     "records refused after reset")
+    await env.drain(8000)
+    await env.finish()
+
+
+# list codeword first read by release
+
+RELEASE_LATENCY = 12
+# a slow index walker cannot reach the slot in the few cycles between the deposit and the release
+SLOW_SCRUB = 255
+
+
+@cocotb.test()
+async def release_list_double_error(dut):
+    env = await started(dut, "release_list_double_error", 40000, latency=RELEASE_LATENCY, window=1,
+                        scrub_interval=SLOW_SCRUB)
+    bench = env.bench
+    upsets = Upsets(env)
+    cocotb.start_soon(env.poll_status(1))
+    env.expect_unpredictable([ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX],
+                             "the model counts a deposited list word as read any number of times")
+    await bench.wait_crossings(2)
+
+    # records of one crossing that no trigger covers, in every bank
+    target = env.crossings_since_reset(bench.cycle) + 1
+    await place_records(env, target)
+    lists = bank_lists(env, target)
+    bank = fullest_banks(lists, 1)[0]
+    before = await read_counters(env, [ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX])
+
+    # the crossing has closed, so admission never reads its slot again, and its release comes next
+    closed = env.timeline.reached(target)
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= closed and bench.phase == 1,
+                           (RELEASE_LATENCY + 8) * PHASES, f"crossing {target % NUM_SLOTS} closed")
+    bench.check(env.model.next_late <= target, f"crossing {target % NUM_SLOTS} released before the deposit")
+    upsets.double_in_data(f"list{bank}", target % NUM_SLOTS, low=0)
+    await wait_quarantined(env, 1 << bank, 4 * PHASES)
+    release_cycle = env.model.released_seen.get(target)
+    bench.check(release_cycle is not None, f"bank {bank} quarantined before the release of crossing "
+                                           f"{target % NUM_SLOTS}")
+    await bench.cycles(16)
+    after = await read_counters(env, [ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX])
+    found = after[ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX] - before[ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX]
+    report(env, f"list word of bank {bank} broken in crossing {target % NUM_SLOTS}, released in cycle "
+                f"{release_cycle}, bank quarantined, UNCORRECTABLE[8] counted {found}")
+    bench.check(found == 1, f"UNCORRECTABLE[8] counted {found}, the release reads the slot once")
+
+    # the block keeps working with the bank out, or rebuilds it with the scrubber
+    background = Traffic(env, BACKGROUND)
+    background.start()
+    later = env.crossings_since_reset(bench.cycle) + 2
+    await trigger_crossing(env, later, phase=3)
+    if env.model.scrubber:
+        await wait_restored(env, 1 << bank, RELEASE_LATENCY)
+        _, cycle, window = env.restores[-1]
+        report(env, f"bank {bank} back in service in cycle {cycle}, allowed {window[0]} to {window[1]}")
+    else:
+        await bench.wait_crossings(RELEASE_LATENCY + 8 + REBUILD_LIMIT // PHASES)
+        bench.check(env.quarantined >> bank & 1, f"bank {bank} left quarantine without a scrubber")
+    background.stop()
+    await env.drain(8000)
+    await env.finish()
+
+
+# free-count difference at the audit
+
+AUDIT_LATENCY = 300
+LIST_COUNT_BITS = 10
+# two index walker passes with the audit, on an idle index
+AUDIT_REACH = 2 * (NUM_SLOTS + 64)
+
+
+def miscorrecting_flips(code, value):
+    """Two count bits and one check bit whose flip decodes as a single error in another check bit.
+
+    The word then reads as corrected, with a count that differs from the stored one in those two bits.
+    """
+    original = code.decode(value)[1]
+    for first in range(LIST_COUNT_BITS):
+        for second in range(first + 1, LIST_COUNT_BITS):
+            for third in range(code.data_width, code.width):
+                status, data, _ = code.decode(value ^ 1 << first ^ 1 << second ^ 1 << third)
+                if status == SINGLE and data != original and (data ^ original) >> LIST_COUNT_BITS == 0:
+                    return (first, second, third), data
+    return None, None
+
+
+@cocotb.test()
+async def audit_miscorrected_list_count(dut):
+    env = await started(dut, "audit_miscorrected_list_count", 40000, latency=AUDIT_LATENCY, window=1,
+                        scrub_interval=0)
+    bench = env.bench
+    cocotb.start_soon(env.poll_status(1))
+    env.expect_unpredictable([ADDRESS_CORRECTED + 4 * UPSET_INDEX],
+                             "every read of the miscorrected list word counts, walker passes included")
+    await bench.wait_crossings(2)
+
+    # records of one open crossing in every bank, and none sent after them
+    target = env.crossings_since_reset(bench.cycle) + 1
+    await place_records(env, target)
+    lists = bank_lists(env, target)
+    bank = fullest_banks(lists, 1)[0]
+    memory = f"list{bank}"
+    slot = target % NUM_SLOTS
+    before = await read_counters(env, [ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX])
+    deposits = []
+
+    # three flips that the decoder takes for one, so the list count of the bank reads wrong
+    def deposit():
+        handle = memory_handle(env.dut, memory, slot)
+        value = int(handle.value)
+        bits, wrong = miscorrecting_flips(code_of(memory), value)
+        if bits is None:
+            bench.fail(f"no three-bit miscorrection for the list word {value:#x}")
+        flip(handle, bits)
+        env.upset(memory, slot, bits, UPSET_INDEX, miscorrected=True)
+        deposits.append((bench.cycle, bits, code_of(memory).decode(value)[1] & 0x3FF, wrong & 0x3FF))
+
+    bench.actions.append(deposit)
+    await bench.cycles(1)
+    await wait_quarantined(env, 1 << bank, AUDIT_REACH)
+    cycle, bits, count, wrong = deposits[0]
+    bench.check(target not in env.model.released_seen,
+                f"crossing {slot} was released before bank {bank} was quarantined")
+    after = await read_counters(env, [ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX, ADDRESS_CORRECTED + 4 * UPSET_INDEX])
+    uncorrectable = after[ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX] - before[ADDRESS_UNCORRECTABLE + 4 * UPSET_INDEX]
+    corrected = after[ADDRESS_CORRECTED + 4 * UPSET_INDEX]
+    report(env, f"bits {bits} of the list word of bank {bank} in slot {slot} flipped in cycle {cycle}, count "
+                f"{count} reads as {wrong}, bank quarantined by the audit, CORRECTED[8] {corrected}, "
+                f"UNCORRECTABLE[8] counted {uncorrectable}")
+    bench.check(corrected >= 1, "the miscorrected list word was never counted as corrected")
+    bench.check(uncorrectable == 0, f"UNCORRECTABLE[8] counted {uncorrectable} for a word that decodes as single")
+
+    # the bank comes back once the crossing is released and the sweep has run
+    await wait_restored(env, 1 << bank, AUDIT_LATENCY)
+    _, restored, window = env.restores[-1]
+    report(env, f"bank {bank} back in service in cycle {restored}, allowed {window[0]} to {window[1]}")
     await env.drain(8000)
     await env.finish()

@@ -1,8 +1,21 @@
 import cocotb
 
-from scenario import ADDRESS_ID, ADDRESS_LATENCY, ADDRESS_PROTOCOL_ERRORS, ID_VALUE, report, started
+from env import Environment
+from scenario import (
+    ADDRESS_CREDIT_ERRORS,
+    ADDRESS_ID,
+    ADDRESS_LATENCY,
+    ADDRESS_PROTOCOL_ERRORS,
+    ADDRESS_STATUS,
+    ADDRESS_TRIGGERS_ACCEPTED,
+    ADDRESS_TRIGGERS_LOST,
+    ID_VALUE,
+    report,
+    started,
+    trigger_crossing,
+)
 from traffic import Traffic, TriggerTraffic, random_payload, uniform_rates
-from words import CHANNEL_EVENT, CHANNEL_SERVICE
+from words import CHANNEL_EVENT, CHANNEL_SERVICE, PHASES
 
 
 def touch_every_port(env, column, credits):
@@ -53,4 +66,67 @@ async def reset_mid_traffic(dut):
     bench.check(all(value == ID_VALUE for value in id_reads), f"ID reads {id_reads}")
     errors = (await env.read(ADDRESS_PROTOCOL_ERRORS)).read_data
     bench.check(errors >= 1, "record sent without a credit after ready rose was not counted")
+    await env.finish()
+
+
+RISE_LEAD = 3
+RISE_COLUMN = 5
+
+
+@cocotb.test()
+async def ports_at_ready_rise(dut):
+    env = Environment(dut, "ports_at_ready_rise", 20000)
+    bench = env.bench
+    await env.start()
+    rise = bench.ready_rise - bench.origin
+    await bench.wait_crossings(2)
+
+    # the sweep after reset takes the same time after every reset, so the second rise can be aimed at
+    bench.reset(4)
+    await bench.wait_until(lambda: bench.in_reset, 4, "reset")
+    await bench.wait_until(lambda: not bench.in_reset, 16, "reset released")
+    predicted = bench.origin + rise
+    await env.write(ADDRESS_LATENCY, 8)
+    first = predicted - RISE_LEAD
+    await bench.wait_until(lambda: bench.cycle >= first, rise, "cycles before the rise")
+
+    # every port busy from a few cycles before the rise up to the first cycle with ready high
+    for offset in range(RISE_LEAD + 1):
+        env.columns.send_without_credit(RISE_COLUMN, random_payload(env.random))
+        env.triggers.fire(cycle=first + offset)
+        env.receiver.force_pulse(CHANNEL_EVENT)
+        env.receiver.force_pulse(CHANNEL_SERVICE)
+    status = env.apb.submit(False, ADDRESS_STATUS, not_before=predicted - 1)
+    await bench.wait_until(lambda: status.complete_cycle is not None, 2 * RISE_LEAD + 8, "STATUS read")
+    bench.check(bench.ready_rise == predicted, f"ready rose in cycle {bench.ready_rise}, expected {predicted}")
+    bench.check(status.complete_cycle == predicted,
+                f"STATUS read completed in cycle {status.complete_cycle}, ready rose in {predicted}")
+    at_rise = [fired for fired in env.triggers.fired if fired.cycle == predicted]
+    bench.check(len(at_rise) == 1, f"{len(at_rise)} triggers in the first cycle with ready high")
+    rise_tag = at_rise[0].tag
+
+    # records with credits once the grants are out, then a trigger that covers them
+    await bench.wait_crossings(1)
+    target = env.crossings_since_reset(bench.cycle)
+    for _ in range(4):
+        env.columns.send(RISE_COLUMN, random_payload(env.random), stamp=target)
+    await bench.wait_until(env.columns.idle, 8 * PHASES, "records taken")
+    await trigger_crossing(env, target, phase=2)
+    await env.drain(4000)
+
+    errors = (await env.read(ADDRESS_PROTOCOL_ERRORS)).read_data
+    accepted = (await env.read(ADDRESS_TRIGGERS_ACCEPTED)).read_data
+    lost = (await env.read(ADDRESS_TRIGGERS_LOST)).read_data
+    credit_errors = (await env.read(ADDRESS_CREDIT_ERRORS)).read_data
+    status_bits = (await env.read(ADDRESS_STATUS)).read_data
+    tags = [event.tag for event in env.events.events]
+    report(env, f"ready rose {rise} cycles after reset both times, STATUS {status.read_data:#x} in its first cycle, "
+                f"protocol errors {errors}, triggers accepted {accepted} lost {lost}, credit errors "
+                f"{credit_errors}, event tags {tags}")
+    bench.check(errors == RISE_LEAD + 1, f"PROTOCOL_ERRORS {errors}, {RISE_LEAD + 1} records sent without a credit")
+    bench.check(status_bits >> 1 & 1, f"STATUS {status_bits:#x} without the protocol error bit")
+    bench.check(rise_tag in tags, f"no event for the trigger of tag {rise_tag} in the first cycle with ready high")
+    bench.check(lost >= RISE_LEAD, f"TRIGGERS_LOST {lost}, {RISE_LEAD} triggers came while ready was low")
+    bench.check(credit_errors >= 1, "the excess service credit returned in the first cycle with ready high "
+                                    "was not counted")
     await env.finish()
