@@ -166,8 +166,34 @@ test can put there. The coded register case is exercised by the common unit
 testbench, whose build does not take the coverage switch, and the top-level
 tests have no access path into the coded registers.
 
-Of the 35 cover points, 27 were hit. These were never hit, so ``make
-coverage`` fails:
+Of the 35 cover points, 27 were hit in that run. Six of the other eight have
+since been hit by new top-level cases in both builds, each counted once in
+its own instrumented run (``KHB_COVERAGE=1``). ``make coverage`` has not been
+run again with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover point
+     - case that hits it
+   * - ``quota_change_pool_full``
+     - ``top_load::quota_change_exactly_full``. With bank 3 out the pool holds
+       2,048 entries, and at threshold 7 columns 0 to 2 take what the
+       threshold leaves them, so that column 3 takes the last two entries from
+       its reserve. Two quotas then change.
+   * - ``ready_rise_column``, ``ready_rise_trigger``,
+       ``ready_rise_output_credit``, ``ready_rise_apb``
+     - ``top_reset::ports_at_ready_rise``. The case measures the cycles from
+       reset to ``ready`` once, resets again and drives every port in the
+       cycles up to and including the first cycle with ``ready`` high.
+   * - ``quarantine_release_list_word``
+     - ``top_quarantine::release_list_double_error``. The list codeword of a
+       crossing that no trigger covers is broken after the crossing closes and
+       before its release, with the index walker slowed to one step in 255
+       cycles.
+
+These two are still never hit, so ``make coverage`` fails:
 
 .. list-table::
    :header-rows: 1
@@ -175,21 +201,16 @@ coverage`` fails:
 
    * - cover point
      - what is missing
-   * - ``quota_change_pool_full``
-     - The quota test changes quotas while the threshold test refuses the hot
-       columns, with shared entries still free.
-   * - ``ready_rise_column``, ``ready_rise_trigger``,
-       ``ready_rise_output_credit``, ``ready_rise_apb``
-     - The reset test reaches the ports one or more cycles after the first
-       cycle with ``ready`` high.
-   * - ``quarantine_release_list_word``
-     - Every uncorrectable list codeword in the tests is read first by
-       admission, the crossing reader or the index walker.
    * - ``quarantine_free_list_register``
-     - No test can place an uncorrectable word in a free-list register.
+     - The specification gives the free-list registers no test access path,
+       so no test can place an uncorrectable word in one.
    * - ``quarantine_free_count_mismatch``
-     - No top-level test makes the audit find a bank whose entries do not add
-       up to 1,024.
+     - Without upsets the audit finds no difference. The case
+       ``top_quarantine::audit_miscorrected_list_count`` flips two count bits
+       and one check bit of a live list codeword, which the decoder takes for
+       a single error in another check bit, so the count reads wrong. The
+       index checker's ``list_matches_writes`` assertion stops the simulation
+       at the first read of that word, before the audit runs.
 
 An instrumented run takes about as long as a plain one, because the
 simulations spend most of their time in the Python testbench. The 62

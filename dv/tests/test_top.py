@@ -95,7 +95,11 @@ ONLY = {
 }
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {}
+KNOWN = {
+    ("default", "audit_miscorrected_list_count"): "a three-bit upset of a list word that decodes as a single error "
+    "reads back a value that was never written, so the bound index checker's list_matches_writes assertion stops "
+    "the simulation at the first read of the word, before the audit can find the free-count difference",
+}
 
 BUILD_ARGS = [
     "--assert",

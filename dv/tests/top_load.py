@@ -4,6 +4,7 @@ from model import Decision
 from scenario import (
     ADDRESS_CROSSINGS_LOST,
     ADDRESS_EVENTS_SENT,
+    ADDRESS_ID,
     ADDRESS_LATENCY,
     ADDRESS_TRIGGERS_ACCEPTED,
     ADDRESS_TRIGGERS_LOST,
@@ -329,8 +330,13 @@ async def quota_change_exactly_full(dut):
         report(env, f"column {column}: model admits {admitted}, REFUSED {refused}")
         bench.check(admitted == expected, f"column {column}: the model admits {admitted}, expected {expected}")
         bench.check(refused == FILL_EXTRA, f"column {column}: REFUSED {refused}, expected {FILL_EXTRA}")
+
+    # the model takes its inputs in time order, so its count is taken through the queue of inputs
     status, shared = shared_stored(env)
-    modelled = env.model.shared_count(env.now())
+    sums = []
+    env.post(bench.cycle, lambda time: sums.append(env.model.shared_count(time)))
+    await env.read(ADDRESS_ID)
+    modelled = sums[0]
     report(env, f"shared count {shared} with bank 3 out, model {modelled.low}..{modelled.high}")
     bench.check(status != DOUBLE and shared == POOL_THREE_BANKS, f"shared count {shared}, the pool is not full")
     bench.check(modelled.low == modelled.high == POOL_THREE_BANKS, f"model shared count {modelled}")

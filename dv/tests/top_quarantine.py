@@ -699,10 +699,10 @@ async def release_list_double_error(dut):
 
 # free-count difference at the audit
 
-AUDIT_LATENCY = 300
+AUDIT_LATENCY = 400
 LIST_COUNT_BITS = 10
-# two index walker passes with the audit, on an idle index
-AUDIT_REACH = 2 * (NUM_SLOTS + 64)
+# the pass in progress and the next one, each 512 steps in the cycles that the index leaves idle
+AUDIT_REACH = 4 * NUM_SLOTS + 256
 
 
 def miscorrecting_flips(code, value):
