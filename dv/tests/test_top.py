@@ -35,11 +35,13 @@ CASES = [
     ("top_timing", "records_before_close_latency_500"),
     ("top_timing", "latency_500_wraps"),
     ("top_reset", "reset_mid_traffic"),
+    ("top_reset", "ports_at_ready_rise"),
     ("top_load", "trigger_bursts"),
     ("top_load", "all_columns_saturated"),
     ("top_load", "credits_withheld"),
     ("top_load", "trigger_queue_full"),
     ("top_load", "quota_change_pool_full"),
+    ("top_load", "quota_change_exactly_full"),
     ("top_load", "release_meets_admission"),
     ("top_upsets", "slot_double_error"),
     ("top_upsets", "event_buffer_double_error"),
@@ -68,6 +70,8 @@ CASES = [
     ("top_quarantine", "shared_count_double_error"),
     ("top_quarantine", "shared_count_double_error_lite"),
     ("top_quarantine", "last_bank_in_service"),
+    ("top_quarantine", "release_list_double_error"),
+    ("top_quarantine", "audit_miscorrected_list_count"),
     ("top_upsets", "prefetched_link_double_error"),
     # pointer copies
     ("top_pointers", "pointer_copies"),
@@ -79,6 +83,7 @@ ONLY = {
     "quarantine_rebuild": (("default",), "the lite build has no scrubber, so a quarantined bank is never rebuilt"),
     "two_banks_quarantined": (("default",), "the lite build has no scrubber, so a quarantined bank is never rebuilt"),
     "reset_during_rebuild": (("default",), "the lite build has no scrubber, so no rebuild runs"),
+    "audit_miscorrected_list_count": (("default",), "the lite build has no scrubber, so no audit runs"),
     "audit_repairs_usage": (("default",), "the lite build has no scrubber, so no audit runs"),
     "quarantine_until_reset": (("lite",), "with the scrubber a quarantined bank is rebuilt"),
     "idle_slot_double_error": (("default",), "the lite build has no index walker to clear a slot that holds no crossing"),
@@ -90,7 +95,11 @@ ONLY = {
 }
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {}
+KNOWN = {
+    ("default", "audit_miscorrected_list_count"): "a three-bit upset of a list word that decodes as a single error "
+    "reads back a value that was never written, so the bound index checker's list_matches_writes assertion stops "
+    "the simulation at the first read of the word, before the audit can find the free-count difference",
+}
 
 BUILD_ARGS = [
     "--assert",
