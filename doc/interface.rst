@@ -1083,25 +1083,28 @@ Tests can deposit upsets in the storage arrays and register copies below
 ``khb_top``. The arrays are the ``memory`` arrays of the RAM wrappers and the
 ``copy`` arrays of the triplicated registers.
 
-============================================== ========================================
-path below khb_top                             codeword
-============================================== ========================================
-g_bank[b].u_bank.u_data_ram.memory[entry]      {check (7), record_t (40)}
-g_bank[b].u_bank.u_link_ram.memory[entry]      {check (6), link_t (next 10, column 4)}
-u_index.g_list[b].u_list_ram.memory[slot]      {check (7), list_t (head 10, tail 10, count 10)}
-u_index.u_count_ram.memory[slot]               {check (8), 16 column counts of 6 bits}
-u_index.u_drop_ram.memory[slot]                {check (6), drop mask (16)}
-u_matcher.u_event_ram.memory[index]            {check (7), data error (1), column (4), record_t (40)}
-u_matcher.u_run_ram.memory[run]                {check (7), length (9), truncated (16), error, lost}
-u_matcher.u_trigger_queue.g_entry[i].u_entry   trigger queue entry i, SECDED word of tag and crossing
-u_matcher.u_trigger_queue.g_entry[i].u_binding copy[0..2] of {window_less_one (2), first_run (7)}
-u_admission.u_usage.g_usage[c].u_usage.stored  {check (6), usage of column c (13)}
-u_admission.u_usage.u_shared.stored            {check (6), shared count (13)}
-u_timebase.u_write_ptr.copy[i]                 write pointer copy i
-u_timebase.u_trigger_ptr.copy[i]               trigger pointer copy i
-u_timebase.u_expiry_ptr.copy[i]                expiry pointer copy i
-u_timebase.u_phase.copy[i]                     phase copy i
-============================================== ========================================
+================================================= ========================================
+path below khb_top                                codeword
+================================================= ========================================
+g_bank[b].u_bank.u_data_ram.memory[entry]         {check (7), record_t (40)}
+g_bank[b].u_bank.u_link_ram.memory[entry]         {check (6), link_t (next 10, column 4)}
+u_index.g_list[b].u_list_ram.memory[slot]         {check (7), list_t (head 10, tail 10, count 10)}
+u_index.u_count_ram.memory[slot]                  {check (8), 16 column counts of 6 bits}
+u_index.u_drop_ram.memory[slot]                   {check (6), drop mask (16)}
+u_matcher.u_event_ram.memory[index]               {check (7), data error (1), column (4), record_t (40)}
+u_matcher.u_run_ram.memory[run]                   {check (7), length (9), truncated (16), error, lost}
+u_matcher.u_trigger_queue.g_entry[i].u_entry      trigger queue entry i, SECDED word of tag and crossing
+u_matcher.u_trigger_queue.g_entry[i].u_binding    copy[0..2] of {window_less_one (2), first_run (7)}
+u_admission.u_usage.g_usage[c].u_usage.stored     {check (6), usage of column c (13)}
+g_bank[b].u_bank.u_free_list.u_free_head.stored   {check (5), free-list head entry (10)}
+g_bank[b].u_bank.u_free_list.u_free_tail.stored   {check (5), free-list tail entry (10)}
+g_bank[b].u_bank.u_free_list.u_free_count.stored  {check (5), free count of bank b (11)}
+u_admission.u_usage.u_shared.stored               {check (6), shared count (13)}
+u_timebase.u_write_ptr.copy[i]                    write pointer copy i
+u_timebase.u_trigger_ptr.copy[i]                  trigger pointer copy i
+u_timebase.u_expiry_ptr.copy[i]                   expiry pointer copy i
+u_timebase.u_phase.copy[i]                        phase copy i
+================================================= ========================================
 
 Codewords are systematic Hsiao codes with the check bits above the data, and
 the all-zero word is a valid codeword of zero data. Data bit j has the j-th
