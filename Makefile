@@ -85,8 +85,13 @@ timing: synth-default
 # proof harness at 2 banks of 16 entries, selected by KHB_PROOF_SIZE in khb_pkg
 FORMAL_HARNESS := dv/formal/khb_proof_harness.sv
 FORMAL_TOP := khb_proof_harness
+# a prove task runs its base case and induction step as two solver processes
+FORMAL_JOBS ?= 1
 
-.PHONY: formal-elab
+.PHONY: formal formal-elab
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
+
 formal-elab:
 	@mkdir -p $(BUILD_DIR)/formal
 	$(YOSYS) -q -l $(BUILD_DIR)/formal/elab.log -p "read_slang -D KHB_PROOF_SIZE --top $(FORMAL_TOP) \
