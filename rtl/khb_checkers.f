@@ -11,3 +11,7 @@ rtl/checkers/khb_service_checker.sv
 rtl/checkers/khb_timebase_checker.sv
 rtl/checkers/khb_scrubber_checker.sv
 rtl/checkers/khb_audit_checker.sv
+rtl/checkers/khb_entry_checker.sv
+rtl/checkers/khb_entry_checkers.sv
+rtl/checkers/khb_tmr_checker.sv
+rtl/checkers/khb_queue_order_checker.sv

@@ -133,24 +133,32 @@ module khb_timebase_miter
   endfunction
 
   assign single_wrong_copy[PHASE_REGISTER] = at_most_one(
-      {u_upset.u_phase.copy[2] != u_reference.phase,
-       u_upset.u_phase.copy[1] != u_reference.phase,
-       u_upset.u_phase.copy[0] != u_reference.phase}
+      {
+        u_upset.u_phase.copy[2] != u_reference.phase,
+        u_upset.u_phase.copy[1] != u_reference.phase,
+        u_upset.u_phase.copy[0] != u_reference.phase
+      }
   );
   assign single_wrong_copy[WRITE_REGISTER] = at_most_one(
-      {u_upset.u_write_ptr.copy[2] != u_reference.write_ptr,
-       u_upset.u_write_ptr.copy[1] != u_reference.write_ptr,
-       u_upset.u_write_ptr.copy[0] != u_reference.write_ptr}
+      {
+        u_upset.u_write_ptr.copy[2] != u_reference.write_ptr,
+        u_upset.u_write_ptr.copy[1] != u_reference.write_ptr,
+        u_upset.u_write_ptr.copy[0] != u_reference.write_ptr
+      }
   );
   assign single_wrong_copy[TRIGGER_REGISTER] = at_most_one(
-      {u_upset.u_trigger_ptr.copy[2] != u_reference.trigger_ptr,
-       u_upset.u_trigger_ptr.copy[1] != u_reference.trigger_ptr,
-       u_upset.u_trigger_ptr.copy[0] != u_reference.trigger_ptr}
+      {
+        u_upset.u_trigger_ptr.copy[2] != u_reference.trigger_ptr,
+        u_upset.u_trigger_ptr.copy[1] != u_reference.trigger_ptr,
+        u_upset.u_trigger_ptr.copy[0] != u_reference.trigger_ptr
+      }
   );
   assign single_wrong_copy[EXPIRY_REGISTER] = at_most_one(
-      {u_upset.u_expiry_ptr.copy[2] != u_reference.expiry_ptr,
-       u_upset.u_expiry_ptr.copy[1] != u_reference.expiry_ptr,
-       u_upset.u_expiry_ptr.copy[0] != u_reference.expiry_ptr}
+      {
+        u_upset.u_expiry_ptr.copy[2] != u_reference.expiry_ptr,
+        u_upset.u_expiry_ptr.copy[1] != u_reference.expiry_ptr,
+        u_upset.u_expiry_ptr.copy[0] != u_reference.expiry_ptr
+      }
   );
 
   always_comb begin

@@ -1,0 +1,315 @@
+module khb_entry_proof
+  import khb_pkg::*;
+#(
+    localparam int RUN_POINTER_W = RUN_INDEX_W + 1,
+    localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
+    localparam int RUN_SLOTS = 4,
+    localparam int RUN_SLOT_W = $clog2(RUN_SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic record_valid,
+    input logic [COLUMN_W-1:0] record_column,
+    input logic [CROSSING_W-1:0] record_stamp,
+
+    // a trigger asks for a run of one crossing
+    input logic create_valid,
+    input logic [CROSSING_W-1:0] create_crossing,
+
+    // entry followed by the ghost, fixed at reset
+    input logic [ BANK_W-1:0] tracked_bank_choice,
+    input logic [ENTRY_W-1:0] tracked_entry_choice
+);
+
+  // reset in the first cycle
+  logic initialized;
+
+  initial initialized = 1'b0;
+
+  always_ff @(posedge clk) begin
+    initialized <= 1'b1;
+  end
+
+  // One reset at the start keeps the cycles before ready free of choices.
+  always_comb begin
+    assume (rst_n == initialized);
+  end
+
+  // Configuration and record contents are fixed to keep the unrolled proof small. Neither
+  // steers where an entry goes, and the shortest latency gives the shortest write-to-release
+  // cycle.
+  config_t active_config;
+  column_record_t record_data;
+
+  assign active_config = '{
+          latency: CROSSING_W'(LATENCY_MIN),
+          window_less_one: '0,
+          threshold: THRESHOLD_W'(THRESHOLD_RESET),
+          quota: {NUM_COLUMNS{QUOTA_W'(QUOTA_RESET)}},
+          scrub_interval: '0
+      };
+  assign record_data = '{column: record_column, record: '{stamp: record_stamp, default: '0}};
+
+  // entry followed by the ghost, fixed at reset
+  logic [ BANK_W-1:0] tracked_bank;
+  logic [ENTRY_W-1:0] tracked_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked_bank  <= tracked_bank_choice;
+      tracked_entry <= tracked_entry_choice;
+    end
+  end
+
+  // units under proof
+  logic ready;
+  logic [PHASE_W-1:0] phase;
+  logic [CROSSING_W-1:0] write_ptr;
+  logic [CROSSING_W-1:0] trigger_ptr;
+  logic [CROSSING_W-1:0] expiry_ptr;
+  logic release_ready;
+  logic [CROSSING_W-1:0] closed_limit;
+  logic [RUN_POINTER_W-1:0] run_head;
+  logic [RUN_POINTER_W-1:0] copy_run;
+  logic [RUN_POINTER_W-1:0] fetch_run;
+  logic [CROSSING_W-1:0] fetch_crossing;
+  logic run_done;
+  logic [BUFFER_POINTER_W-1:0] buffer_head;
+
+  khb_proof_harness #(
+      .TRIPLICATE(1'b1)
+  ) u_harness (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(ready),
+      .latency_next(CROSSING_W'(LATENCY_MIN)),
+      .phase(phase),
+      .write_ptr(write_ptr),
+      .trigger_ptr(trigger_ptr),
+      .expiry_ptr(expiry_ptr),
+      .pointer_disagree(),
+      .active_config(active_config),
+      .record_valid(record_valid),
+      .record_data(record_data),
+      .record_ready(),
+      .refused(),
+      .late(),
+      .usage_reload_valid(1'b0),
+      .usage_reload_column('0),
+      .usage_reload_value('0),
+      .release_ready(release_ready),
+      .release_crossing(expiry_ptr),
+      .closed_limit(closed_limit),
+      .run_head(run_head),
+      .copy_index(copy_run[RUN_INDEX_W-1:0]),
+      .fetch_run(fetch_run),
+      .fetch_crossing(fetch_crossing),
+      .fetch_window_less_one('0),
+      .run_done(run_done),
+      .run_start(),
+      .next_run_start(),
+      .buffer_tail(buffer_head),
+      .buffer_head(buffer_head),
+      .buffer_write(),
+      .buffer_write_address(),
+      .buffer_write_codeword(),
+      .run_write(),
+      .run_write_address(),
+      .run_write_codeword(),
+      .run_cap_drop(),
+      .crossing_lost(),
+      .bank_quarantined(),
+      .bank_free_count(),
+      .data_corrected(),
+      .data_uncorrectable(),
+      .link_corrected(),
+      .link_uncorrectable(),
+      .state_corrected(),
+      .state_uncorrectable(),
+      .admission_state_corrected(),
+      .admission_state_uncorrectable(),
+      .index_corrected(),
+      .index_uncorrectable()
+  );
+
+  // trigger pointer as of the latest settle phase, as in the matcher
+  logic [CROSSING_W-1:0] settled_trigger;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_trigger <= CROSSING_W'(NUM_SLOTS - 1);
+    end else if (phase == PHASE_W'(SETTLE_PHASE)) begin
+      settled_trigger <= trigger_ptr;
+    end
+  end
+
+  assign closed_limit = phase == PHASE_W'(SETTLE_PHASE) ? trigger_ptr : settled_trigger;
+
+  // run table
+  // Runs are made in crossing order for crossings from the trigger pointer to three crossings
+  // past it, which is what the matcher does for windows of up to four crossings. The event
+  // buffer is drained at once.
+  logic [RUN_SLOTS-1:0][CROSSING_W-1:0] run_crossing;
+  logic [CROSSING_W-1:0] newest_crossing;
+  logic newest_valid;
+  logic [CROSSING_W-1:0] create_offset;
+  logic [CROSSING_W-1:0] trigger_offset;
+  logic [CROSSING_W-1:0] write_offset;
+  logic [CROSSING_W-1:0] newest_offset;
+  logic copy_pending;
+  logic [CROSSING_W-1:0] copy_crossing;
+
+  assign create_offset  = crossing_offset(create_crossing, expiry_ptr);
+  assign trigger_offset = crossing_offset(trigger_ptr, expiry_ptr);
+  assign write_offset   = crossing_offset(write_ptr, expiry_ptr);
+  assign newest_offset  = crossing_offset(newest_crossing, expiry_ptr);
+
+  // records of two columns for open crossings, once the block is ready
+  always_comb begin
+    if (rst_n && record_valid) begin
+      assume (ready);
+      assume (record_column < COLUMN_W'(2));
+      assume (record_stamp == write_ptr);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && create_valid) begin
+      assume (ready);
+      assume (run_head - copy_run < RUN_POINTER_W'(RUN_SLOTS));
+      assume (create_offset >= trigger_offset);
+      assume (create_offset <= trigger_offset + CROSSING_W'(WINDOW_MAX - 1));
+      assume (create_offset <= write_offset);
+      assume (!newest_valid || newest_offset > write_offset || create_offset > newest_offset);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_head <= '0;
+      copy_run <= '0;
+      newest_valid <= 1'b0;
+    end else begin
+      if (create_valid) begin
+        run_head <= run_head + 1'b1;
+        newest_valid <= 1'b1;
+        newest_crossing <= create_crossing;
+        run_crossing[run_head[RUN_SLOT_W-1:0]] <= create_crossing;
+      end
+      if (run_done) begin
+        copy_run <= copy_run + 1'b1;
+      end
+    end
+  end
+
+  assign fetch_crossing = run_crossing[fetch_run[RUN_SLOT_W-1:0]];
+  assign copy_pending   = copy_run != run_head;
+  assign copy_crossing  = run_crossing[copy_run[RUN_SLOT_W-1:0]];
+  assign release_ready  = !(copy_pending && copy_crossing == expiry_ptr);
+
+  // operations of the followed bank
+  logic [NUM_BANKS-1:0] append_valid;
+  logic [NUM_BANKS-1:0][ENTRY_W-1:0] append_entry;
+  logic [NUM_BANKS-1:0][1:0] prefetch_count;
+  record_t [NUM_BANKS-1:0] append_record;
+  logic [NUM_BANKS-1:0] pop_grant;
+  logic [NUM_BANKS-1:0][ENTRY_W-1:0] pop_entry;
+  logic [NUM_BANKS-1:0] splice_grant;
+  logic [NUM_BANKS-1:0] sweeping;
+  logic [NUM_BANKS-1:0] read_valid;
+  logic [NUM_BANKS-1:0][ENTRY_W-1:0] read_entry;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    assign append_valid[bank] = u_harness.bank_bus[bank].append_valid;
+    assign append_entry[bank] = u_harness.bank_bus[bank].prefetch_entry;
+    assign prefetch_count[bank] = u_harness.bank_bus[bank].prefetch_count;
+    assign append_record[bank] = u_harness.bank_bus[bank].append_record;
+    assign pop_grant[bank] = u_harness.g_bank[bank].u_bank.pop_grant;
+    assign pop_entry[bank] = u_harness.g_bank[bank].u_bank.pop_entry;
+    assign splice_grant[bank] = u_harness.g_bank[bank].u_bank.splice_grant;
+    assign sweeping[bank] = u_harness.bank_bus[bank].sweeping;
+    assign read_valid[bank] = u_harness.bank_read_valid[bank];
+    assign read_entry[bank] = u_harness.bank_read_entry[bank];
+  end
+
+  logic tracked_append;
+  logic tracked_pop;
+  logic tracked_splice;
+  logic tracked_read;
+  logic [CROSSING_W-1:0] splice_crossing;
+  logic [CROSSING_W-1:0] read_crossing;
+  logic walk_start;
+  logic walk_end;
+
+  assign splice_crossing = u_harness.u_release.clear_crossing;
+  assign read_crossing = u_harness.u_reader.issue_crossing;
+  assign walk_start = u_harness.u_reader.slot_load;
+  assign walk_end = u_harness.u_reader.issue_retire;
+
+  // ghost owner of the followed entry
+  logic listed;
+  logic [CROSSING_W-1:0] owner;
+
+  assign tracked_append = append_valid[tracked_bank] && append_entry[tracked_bank] == tracked_entry;
+  assign tracked_pop = pop_grant[tracked_bank] && pop_entry[tracked_bank] == tracked_entry;
+  assign tracked_splice = splice_grant[tracked_bank] && listed && owner == splice_crossing;
+  assign tracked_read = read_valid[tracked_bank] && read_entry[tracked_bank] == tracked_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed <= 1'b0;
+    end else if (tracked_append) begin
+      listed <= 1'b1;
+      owner  <= append_record[tracked_bank].stamp;
+    end else if (tracked_splice) begin
+      listed <= 1'b0;
+    end
+  end
+
+  // walk of the owner crossing
+  logic walk_expected;
+  logic walk_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_expected <= 1'b0;
+      walk_seen <= 1'b0;
+    end else if (walk_start) begin
+      walk_expected <= listed && owner == u_harness.u_reader.slot_crossing &&
+          !u_harness.u_reader.slot_lost;
+      walk_seen <= 1'b0;
+    end else if (tracked_read) begin
+      walk_seen <= 1'b1;
+    end
+  end
+
+  // entry invariant
+  always_comb begin
+    if (initialized && rst_n) begin
+      assert (!tracked_pop || !listed);
+      assert (!tracked_append || !listed);
+      assert (!append_valid[tracked_bank] || prefetch_count[tracked_bank] != '0);
+      assert (!tracked_read || (listed && owner == read_crossing));
+      assert (!tracked_read || !walk_seen);
+      assert (!walk_end || !walk_expected || walk_seen);
+    end
+  end
+
+  // a full write-to-release cycle of the followed entry
+  logic was_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tracked_append) begin
+      was_read <= 1'b0;
+    end else if (tracked_read) begin
+      was_read <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (initialized && rst_n) begin
+      cover (tracked_splice && was_read);
+    end
+  end
+
+endmodule

@@ -1,0 +1,97 @@
+module khb_entry_checker
+  import khb_pkg::*;
+#(
+    parameter int DEPTH = BANK_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sweeping,
+    input logic append_valid,
+    input logic [1:0] prefetch_fill,
+    input logic [ENTRY_W-1:0] prefetch_entry,
+    input logic append_grant,
+    input logic [ENTRY_W-1:0] append_entry,
+    input logic [ENTRY_W-1:0] append_next,
+    input logic pop_grant,
+    input logic [ENTRY_W-1:0] pop_entry,
+    input logic read_grant,
+    input logic [ENTRY_W-1:0] read_entry,
+    input logic splice_grant,
+    input list_t splice_list
+);
+
+  // The simulator can see a clock edge at time zero, before the testbench drives reset, so
+  // the checks start once a reset has been seen.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // ghost lists
+  // Every entry is free or listed. An append lists its entry and records the link that it
+  // writes, and a splice walks those links from the head and frees exactly count entries.
+  logic listed[DEPTH];
+  logic [ENTRY_W-1:0] ghost_next[DEPTH];
+  logic append_take;
+  logic splice_bad;
+
+  assign append_take = append_valid && prefetch_fill != '0;
+
+  always_ff @(posedge clk) begin
+    logic [ENTRY_W-1:0] entry;
+    logic bad;
+
+    if (!rst_n || sweeping) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        listed[index] <= 1'b0;
+      end
+      splice_bad <= 1'b0;
+    end else begin
+      bad = 1'b0;
+      if (splice_grant) begin
+        entry = splice_list.head;
+        for (int step = 0; step < int'(splice_list.count); step++) begin
+          if (!listed[entry]) begin
+            bad = 1'b1;
+          end
+          listed[entry] <= 1'b0;
+          if (step + 1 < int'(splice_list.count)) begin
+            entry = ghost_next[entry];
+          end
+        end
+        if (entry != splice_list.tail) begin
+          bad = 1'b1;
+        end
+      end
+      splice_bad <= bad;
+      if (append_take) begin
+        listed[prefetch_entry] <= 1'b1;
+      end
+    end
+    if (append_grant) begin
+      ghost_next[append_entry] <= append_next;
+    end
+  end
+
+  // entry invariant
+  append_takes_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || sweeping)
+      append_take |-> !listed[prefetch_entry]);
+
+  pop_takes_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || sweeping)
+      pop_grant |-> !listed[pop_entry]);
+
+  read_of_listed_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || sweeping)
+      read_grant |-> listed[read_entry]);
+
+  splice_frees_its_list :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !splice_bad);
+
+endmodule

@@ -1,0 +1,35 @@
+// The unit testbench of the bank splices and reads lists that no append built, so the check
+// is bound to the top level, where every list comes from admission.
+module khb_entry_checkers
+  import khb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check
+    khb_entry_checker u_entry_checker (
+        .clk(clk),
+        .rst_n(rst_n),
+        .sweeping(g_bank[bank].u_bank.sweeping),
+        .append_valid(g_bank[bank].u_bank.append_valid),
+        .prefetch_fill(g_bank[bank].u_bank.prefetch_fill),
+        .prefetch_entry(g_bank[bank].u_bank.prefetch_entries[0]),
+        .append_grant(g_bank[bank].u_bank.append_grant),
+        .append_entry(g_bank[bank].u_bank.append_entries[0]),
+        .append_next(g_bank[bank].u_bank.append_links[0].next),
+        .pop_grant(g_bank[bank].u_bank.pop_grant),
+        .pop_entry(g_bank[bank].u_bank.pop_entry),
+        .read_grant(g_bank[bank].u_bank.read_grant),
+        .read_entry(g_bank[bank].u_bank.read_entry),
+        .splice_grant(g_bank[bank].u_bank.splice_grant),
+        .splice_list(g_bank[bank].u_bank.splice_list)
+    );
+  end
+
+endmodule
+
+bind khb_top khb_entry_checkers u_entry_checkers (
+    .clk  (clk),
+    .rst_n(rst_n)
+);
