@@ -1,5 +1,6 @@
 [options]
 mode bmc
+timeout 600
 depth 80
 
 [engines]
@@ -10,6 +11,7 @@ read_slang -D KHB_PROOF_SIZE --top khb_entry_proof -f files.f
 hierarchy -check -top khb_entry_proof
 proc
 flatten
+memory_map
 check -assert
 
 [files]

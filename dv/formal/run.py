@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -37,31 +38,33 @@ def describe(options, engine):
     return f"bounded to depth {depth}"
 
 
-def run_task(name, build_dir, timeout):
+def run_task(name, build_dir):
     sby_file = FORMAL_DIR / f"{name}.sby"
     work_dir = build_dir / name
     options, engine = read_options(sby_file)
+    # sby stops the engines at its own timeout, and this one catches a hang after that
+    timeout = int(options.get("timeout", "600")) + 120
     start = time.monotonic()
     env = dict(os.environ, TMPDIR="/tmp")
+    # own process group, so that a time-out also stops the solvers that sby started
+    process = subprocess.Popen(
+        ["sby", "-f", "-d", str(work_dir), sby_file.name],
+        cwd=FORMAL_DIR,
+        env=env,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
     try:
-        result = subprocess.run(
-            ["sby", "-f", "-d", str(work_dir), sby_file.name],
-            cwd=FORMAL_DIR,
-            env=env,
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            text=True,
-            timeout=timeout,
-        )
-        output = result.stdout
+        output, _ = process.communicate(timeout=timeout)
         status_file = work_dir / "status"
         status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-        if result.returncode != 0 and status == "PASS":
+        if process.returncode != 0 and status == "PASS":
             status = "ERROR"
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
         status = "TIMEOUT"
     (build_dir / f"{name}.log").write_text(output)
     elapsed = time.monotonic() - start
@@ -72,7 +75,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("tasks", nargs="*")
     args = parser.parse_args()
 
@@ -81,7 +83,7 @@ def main():
     build_dir.mkdir(parents=True, exist_ok=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda name: run_task(name, build_dir, args.timeout), names))
+        results = list(pool.map(lambda name: run_task(name, build_dir), names))
 
     failed = False
     for name, status, depth, engine, elapsed in results:

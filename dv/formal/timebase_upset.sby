@@ -1,6 +1,7 @@
 [options]
 mode prove
-depth 2
+timeout 600
+depth 1
 
 [engines]
 smtbmc yices

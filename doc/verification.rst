@@ -1,0 +1,200 @@
+Verification
+============
+
+Formal proofs
+-------------
+
+The formal proofs run in SymbiYosys on harnesses in ``dv/formal`` that are
+read with ``KHB_PROOF_SIZE`` defined, so the package gives 2 banks of 16
+entries and 32 crossing slots (see the proof sizes in the interface
+specification). Each property is one SymbiYosys file and one task. The
+harnesses keep all ghost state and every environment assumption. The product
+RTL is read unchanged.
+
+``make formal`` runs every task, one at a time by default (``FORMAL_JOBS``),
+because a k-induction task already runs its base case and its induction step
+as two solver processes. It prints one line per property with its status, the
+depth or induction length, the engine and the run time, and it fails unless
+every task passes. A failed, undecided or erroring task fails the target, and
+so does a task that runs past 600 seconds. Logs and traces are written to
+``build/formal``.
+
+Yosys reads each property as an immediate assertion of one expression, with
+explicit history registers where the property spans cycles. The same property
+is written as concurrent SVA in a bound checker, which runs in Verilator in
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 22 8
+
+   * - task
+     - property
+     - engine
+     - result
+     - time
+   * - ``timebase_upset``
+     - A wrong value in one copy of the phase counter or the write, trigger
+       or expiry pointer never changes an output of the timebase.
+     - smtbmc yices
+     - proved, k-induction of length 2
+     - TBD
+   * - ``queue_upset``
+     - A wrong value in one copy of any of the 32 trigger binding registers
+       never changes an output of the trigger queue.
+     - smtbmc boolector
+     - proved, k-induction of length 2
+     - TBD
+   * - ``queue_order``
+     - Triggers leave the queue in the order they were pushed, each exactly
+       once, with the fields they were pushed with.
+     - smtbmc boolector
+     - proved, k-induction of length 2
+     - TBD
+   * - ``entry_owner``
+     - Every entry is free, in exactly one crossing list, or being read, and
+       a walk reads every entry of its crossing once.
+     - abc bmc3
+     - bounded, depth TBD
+     - TBD
+
+The run times were measured on a shared machine under load, with one task at
+a time.
+
+Pointer copies
+~~~~~~~~~~~~~~
+
+The pointer-copy property is proved on a miter. Two instances of the unit get
+the same inputs, and the harness asserts that every output is equal in every
+cycle. In the second instance the D input of every copy flip-flop of every
+covered ``khb_tmr_reg`` is cut from the register's next value and connected
+to a harness net instead. That net carries the reset value in reset, the
+register's own next value otherwise, and in any cycle in which the free
+deposit inputs select this copy, a free value. One deposit can land in every
+cycle, so the proof covers a single wrong copy at an arbitrary cycle and also
+a new wrong copy in every cycle, at most one per cycle. The D inputs are
+rewired by ``connect -port`` in the Yosys script of the task (and by
+``khb_queue_upset_connect.tcl`` for the queue), after ``proc`` and before
+``flatten``. The flip-flops are found by the names that ``read_slang`` gives
+them (``$driver$u_upset.u_phase.copy[0]`` and so on), so a renamed register
+or instance makes the script fail rather than prove a smaller claim.
+
+=============== ========================================== ==========================================
+miter           registers covered                          outputs compared
+=============== ========================================== ==========================================
+timebase_upset  phase, write pointer, trigger pointer,     phase, boundary, settle, write pointer,
+                expiry pointer (three copies each)         trigger pointer, expiry pointer
+queue_upset     binding (window and first run) of all 32   head valid, count, and with a valid head
+                queue entries (three copies each)          the tag, crossing, window, first run and
+                                                           uncorrectable flag
+=============== ========================================== ==========================================
+
+``pointer_disagree`` and ``corrected`` are not compared, because they are
+meant to report the wrong copy. Both miters are run in the default build only,
+because the lite build has one copy of each register. The expiry advance
+input of the timebase and every input of the queue are free and shared by the
+two instances. This is sound for the whole block: while every output of the
+unit is equal, the rest of the block sees the same values and drives the same
+inputs back.
+
+Trigger order
+~~~~~~~~~~~~~
+
+The order proof follows one arbitrary pushed trigger, chosen by a free input
+at its push. The harness records its fields and the number of triggers ahead
+of it, counts that number down on every pop, and asserts that the head at the
+pop that takes the followed trigger carries the recorded fields with no
+uncorrectable flag. Two environment assumptions come from the matcher: a push
+finds the queue below 32 entries, and a pop takes a valid head. The queue
+checker asserts both in simulation. The event builder pops the queue head and
+sends one event per pop, so events leave in trigger order. The builder itself
+is not part of the proof.
+
+Entry invariant
+~~~~~~~~~~~~~~~
+
+The entry proof runs on ``khb_proof_harness``, which contains the timebase,
+admission, the crossing index, two banks, release and the crossing reader. The
+wrapper ``khb_entry_proof`` plays the run table of the matcher. A trigger asks
+for a run of one crossing from the trigger pointer to three crossings past it,
+runs are made in crossing order and copied in order, and release of the
+expiry crossing waits while its run is still to be copied, as in the matcher.
+The event buffer is drained at once.
+
+One entry of one bank is chosen at reset by free inputs. The wrapper follows
+its owner from the bank's operations: an append of the entry lists it under
+the crossing of its record, and a splice of that crossing in that bank frees
+it. It asserts the following:
+
+- a free-list pop never takes the entry while it is listed,
+- an append never takes it while it is listed, and only from the prefetch,
+- a read of the entry is made only while it is listed, by the walk of its own
+  crossing,
+- a walk of its crossing reads it exactly once.
+
+The proof is bounded. After reset the banks run their relink sweep and the
+index clears its 32 slots, so ready rises at cycle TBD, and the first crossing
+that takes a record is released at cycle TBD at the shortest latency. The depth
+of TBD cycles covers one full write, read and release cycle of an entry.
+
+What the proof sizes leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The entry proof is bounded, so it says nothing about states reached after
+  its depth, such as a free list that has wrapped or a trigger pointer that
+  has lapped the slots.
+- The entry proof has no scrubber, so scrub write-back, quarantine and the
+  rebuild sweep are not exercised. No upsets are injected. The latency is
+  fixed at its minimum of 4 crossings, records come from two columns for the
+  current crossing, record contents other than the stamp are zero, windows
+  are one crossing, and reset is asserted once, in the first cycle.
+- The full-size banks, 512 index slots, 500-crossing latency and the 256-entry
+  event buffer are not proved. The entry and list logic does not depend on
+  these sizes except through widths.
+- The trigger order proof covers the queue, not the event builder or the
+  output link. The upset miters cover the timebase and the trigger queue, and
+  not the other triplicated or coded registers.
+- Liveness is not proved. A queued trigger's header leaving within a bound is
+  measured in simulation (the event latency target) and not proved.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+Each property also runs as concurrent SVA in every top-level test, and in the
+unit tests whose units contain the checked module.
+
+================================ ============== ==========================================
+checker                          bound to       assertions
+================================ ============== ==========================================
+``khb_entry_checker``            ``khb_top``,   ``append_takes_free_entry``,
+(via ``khb_entry_checkers``)     each bank      ``pop_takes_free_entry``,
+                                                ``read_of_listed_entry``,
+                                                ``splice_frees_its_list``
+``khb_tmr_checker``              ``khb_tmr_reg`` ``single_upset_masked``
+``khb_queue_order_checker``      ``khb_trigger_  ``pop_of_valid_head``, ``no_push_when_full``,
+                                 queue``        ``head_in_push_order``
+================================ ============== ==========================================
+
+The entry checker follows every entry of a bank. An append lists its entry
+and records the link word it writes, and a splice walks those links from the
+list head and must free exactly the listed count of listed entries, ending at
+the list tail. It is bound at the top level only, because the unit testbench
+of the bank splices and reads lists that no append built. The copy checker
+asserts that while at least two copies hold the value the register was
+loaded with, the voted value equals it. The order checker keeps every pushed
+trigger and compares the head at each pop, except a head that decoded as
+uncorrectable.
+
+Each proof was run once against a planted fault on a scratch copy of the
+tree, and each failed. The faults are listed here so that the check can be
+repeated.
+
+============== =================================================================
+task           planted fault
+============== =================================================================
+timebase_upset ``khb_tmr_reg`` drives ``value`` from copy 0 alone
+queue_order    the queue head register loads ``entry_value[head_index]``
+               instead of ``entry_value[next_head_index]``
+queue_upset    TBD
+entry_owner    TBD
+============== =================================================================

@@ -50,7 +50,7 @@ tests that cover them are in `doc/design_review.rst`.
 | `dv/model/` | transaction-level reference model of the block |
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench and tests |
 | `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, matcher, output and scrubber |
-| `dv/formal/` | harness that builds the entry-holding units and the timebase at the proof size |
+| `dv/formal/` | proof harnesses, miters and SymbiYosys tasks at the proof size, and their runner |
 | `dv/mutants/` | mutant table, its draw script, its runner and the equivalence proof of a surviving mutant |
 | `syn/` | Yosys synthesis script, SDC, OpenSTA script, cell report and three-copy check |
 | `doc/` | specification and design review |
@@ -70,6 +70,7 @@ Python packages.
 | `make mutants` | applies the mutants of the units in `dv/mutants/units.txt` to copies and runs their tests |
 | `make synth` | maps both builds to the ASAP7 RVT slow-corner cells and the platform's fake RAM macros, reports cells per unit, and fails unless every triplicated register keeps three flip-flops per bit (one in the lite build) |
 | `make timing` | OpenSTA times the default netlist at 3,125 ps, slow corner, data pins only with an ideal clock, and fails on negative setup slack |
+| `make formal` | SymbiYosys proofs at 2 banks of 16 entries, one line per property, fails unless every proof passes |
 | `make formal-elab` | reads the proof harness at 2 banks of 16 entries with Yosys |
 
 The test command is `make test`. `make synth`, `make timing` and `make formal-elab` run outside CI.
