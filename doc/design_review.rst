@@ -43,8 +43,11 @@ First review
        tail without a link write. A pop in flight on the spliced entry takes
        the spliced head.
      - ``dv/unit/bank::splice_with_pop_in_flight`` (free counts 0, 1 and 2
-       with a pop in flight) and ``dv/unit/bank::random_traffic``. The formal
-       proof at 2 banks of 16 entries is not written yet.
+       with a pop in flight) and ``dv/unit/bank::random_traffic``. The entry
+       checker asserts in every top-level test that a pop never takes a
+       listed entry. The formal entry proof at 2 banks of 16 entries is
+       bounded and ends before the first splice, so it does not cover this
+       case yet.
    * - DR-3
      - The receiver withholds event credits at latency 500. Buffers fill, an
        event cannot finish, release stops and the write pointer enters a slot

@@ -132,30 +132,46 @@ it. It asserts the following:
   crossing,
 - a walk of its crossing reads it exactly once.
 
-The proof is bounded. After reset the banks run their relink sweep and the
-index clears its 32 slots, so ready rises at cycle TBD, and the first crossing
-that takes a record is released at cycle TBD at the shortest latency. The depth
-of TBD cycles covers one full write, read and release cycle of an entry.
+The proof is bounded, and the unrolled design is cut down so that it reaches
+the depth of a write-to-release cycle:
 
-What the proof sizes leave out
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+- Reset is asserted once, in the first cycle.
+- The latency is fixed at its minimum of 4 crossings, windows are one
+  crossing, and the other configuration fields keep their reset values.
+- Records come from two columns, for the open crossing, and only in the
+  first and the last cycle of a crossing, so at most two per crossing.
+- The read words of the index column-count and drop-mask memories and of the
+  bank data memories are free values in every cycle (Yosys ``cutpoint``).
+  This only adds behaviour, because none of these words steers where an
+  entry goes.
+- Undefined values, which come only from selects past the end of an array,
+  are read as zero (``setundef -zero``).
 
-- The entry proof is bounded, so it says nothing about states reached after
-  its depth, such as a free list that has wrapped or a trigger pointer that
-  has lapped the slots.
+After reset the banks run their relink sweep and the index clears its 32
+slots, so ready rises at cycle 34. The first crossing that can take a record
+closes at cycle 64, its walk starts at the settle phase that follows, and its
+release waits for the trigger pointer to pass it, at cycle 77. The splice
+follows three cycles later.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The entry proof is bounded at 81 cycles. This reaches ready, admission,
+  appends and free-list pops in both banks, but not the release of a crossing
+  that holds a record, so the splice half of the invariant and the walk
+  assertions are not proved. Deeper runs did not finish within the time
+  limit of the target.
 - The entry proof has no scrubber, so scrub write-back, quarantine and the
-  rebuild sweep are not exercised. No upsets are injected. The latency is
-  fixed at its minimum of 4 crossings, records come from two columns for the
-  current crossing, record contents other than the stamp are zero, windows
-  are one crossing, and reset is asserted once, in the first cycle.
-- The full-size banks, 512 index slots, 500-crossing latency and the 256-entry
-  event buffer are not proved. The entry and list logic does not depend on
-  these sizes except through widths.
-- The trigger order proof covers the queue, not the event builder or the
-  output link. The upset miters cover the timebase and the trigger queue, and
-  not the other triplicated or coded registers.
-- Liveness is not proved. A queued trigger's header leaving within a bound is
-  measured in simulation (the event latency target) and not proved.
+  rebuild sweep are not exercised, and no upsets are injected.
+- The full-size banks, 512 index slots, 500-crossing latency and the
+  256-entry event buffer are not proved. The entry and list logic depends on
+  these sizes only through widths.
+- The order proof covers the trigger queue, not the event builder or the
+  output link. The upset miters cover the timebase and the trigger-queue
+  bindings, and not the coded registers or the other copies.
+- Neither the reading of each record once into its event, beyond the walk
+  assertion above, nor a bound on the time from a queued trigger to its
+  header is proved. The event latency is measured in simulation.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -163,38 +179,58 @@ Simulation checkers
 Each property also runs as concurrent SVA in every top-level test, and in the
 unit tests whose units contain the checked module.
 
-================================ ============== ==========================================
-checker                          bound to       assertions
-================================ ============== ==========================================
-``khb_entry_checker``            ``khb_top``,   ``append_takes_free_entry``,
-(via ``khb_entry_checkers``)     each bank      ``pop_takes_free_entry``,
-                                                ``read_of_listed_entry``,
-                                                ``splice_frees_its_list``
-``khb_tmr_checker``              ``khb_tmr_reg`` ``single_upset_masked``
-``khb_queue_order_checker``      ``khb_trigger_  ``pop_of_valid_head``, ``no_push_when_full``,
-                                 queue``        ``head_in_push_order``
-================================ ============== ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - checker
+     - bound to
+     - assertions
+   * - ``khb_entry_checker``, one per bank in ``khb_entry_checkers``
+     - ``khb_top``
+     - ``append_takes_free_entry``, ``pop_takes_free_entry``,
+       ``read_of_listed_entry``, ``splice_frees_its_list``
+   * - ``khb_tmr_checker``
+     - ``khb_tmr_reg``
+     - ``single_upset_masked`` (``single_copy_value`` in the lite build)
+   * - ``khb_queue_order_checker``
+     - ``khb_trigger_queue``
+     - ``pop_of_valid_head``, ``no_push_when_full``, ``head_in_push_order``
 
 The entry checker follows every entry of a bank. An append lists its entry
 and records the link word it writes, and a splice walks those links from the
-list head and must free exactly the listed count of listed entries, ending at
+list head and must free exactly the list count of listed entries, ending at
 the list tail. It is bound at the top level only, because the unit testbench
 of the bank splices and reads lists that no append built. The copy checker
 asserts that while at least two copies hold the value the register was
 loaded with, the voted value equals it. The order checker keeps every pushed
 trigger and compares the head at each pop, except a head that decoded as
-uncorrectable.
+uncorrectable. Its first two assertions are the assumptions of the formal
+order proof.
 
-Each proof was run once against a planted fault on a scratch copy of the
-tree, and each failed. The faults are listed here so that the check can be
-repeated.
+Planted faults
+~~~~~~~~~~~~~~
 
-============== =================================================================
-task           planted fault
-============== =================================================================
-timebase_upset ``khb_tmr_reg`` drives ``value`` from copy 0 alone
-queue_order    the queue head register loads ``entry_value[head_index]``
-               instead of ``entry_value[next_head_index]``
-queue_upset    TBD
-entry_owner    TBD
-============== =================================================================
+Each proof was run once against a planted fault in a scratch copy of the
+tree, and each run failed on the assertion named here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - task
+     - planted fault
+     - failed assertion
+   * - ``timebase_upset``
+     - ``khb_tmr_reg`` drives ``value`` from copy 0 alone
+     - outputs equal, step 1
+   * - ``queue_upset``
+     - the same fault, with the helper assertions removed
+     - outputs equal, step 3
+   * - ``queue_order``
+     - the queue head register loads ``entry_value[head_index]`` instead of
+       ``entry_value[next_head_index]``
+     - head fields at the pop of the followed trigger, step 4
+   * - ``entry_owner``
+     - the bank never takes its prefetched entry on an append
+     - append of a listed entry, step 39

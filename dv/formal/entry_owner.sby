@@ -4,14 +4,17 @@ timeout 600
 depth 80
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D KHB_PROOF_SIZE --top khb_entry_proof -f files.f
 hierarchy -check -top khb_entry_proof
 proc
 flatten
+# record data, column counts and drop masks steer no entry, so their ram words are read as free values
+cutpoint w:u_harness.u_index.count_word w:u_harness.u_index.drop_word w:u_harness.g_bank*.u_bank.data_read_codeword
 memory_map
+setundef -zero
 check -assert
 
 [files]

@@ -164,11 +164,14 @@ module khb_entry_proof
   assign write_offset   = crossing_offset(write_ptr, expiry_ptr);
   assign newest_offset  = crossing_offset(newest_crossing, expiry_ptr);
 
-  // records of two columns for open crossings, once the block is ready
+  // records of two columns for the open crossing, once the block is ready
+  // Records come only in the first and the last cycle of a crossing, which keeps the unrolled
+  // proof deep enough for a write-to-release cycle and still meets the boundary.
   always_comb begin
     if (rst_n && record_valid) begin
       assume (ready);
       assume (record_column < COLUMN_W'(2));
+      assume (phase == '0 || phase == PHASE_W'(PHASES - 1));
       assume (record_stamp == write_ptr);
     end
   end

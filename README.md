@@ -118,7 +118,7 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 
 | item | state |
 | --- | --- |
-| formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
+| formal proofs | `make formal` proves the pointer-copy invariant on the timebase and the trigger-queue bindings and the trigger order of the queue by k-induction. The entry invariant is proved only to a bounded depth that ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | coverage, layout | `make coverage` and `make pnr` do not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
