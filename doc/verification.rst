@@ -16,7 +16,8 @@ because a k-induction task already runs its base case and its induction step
 as two solver processes. It prints one line per property with its status, the
 depth or induction length, the engine and the run time, and it fails unless
 every task passes. A failed, undecided or erroring task fails the target, and
-so does a task that runs past 600 seconds. Logs and traces are written to
+so does a task that runs past the time limit in its file (600 seconds, and
+900 seconds for the entry proof). Logs and traces are written to
 ``build/formal``.
 
 Yosys reads each property as an immediate assertion of one expression, with
@@ -37,25 +38,25 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - A wrong value in one copy of the phase counter or the write, trigger
        or expiry pointer never changes an output of the timebase.
      - smtbmc yices
-     - proved, k-induction of length 2
+     - proved, k-induction of length 1
      - TBD
    * - ``queue_upset``
      - A wrong value in one copy of any of the 32 trigger binding registers
        never changes an output of the trigger queue.
      - smtbmc boolector
-     - proved, k-induction of length 2
+     - proved, k-induction of length 1
      - TBD
    * - ``queue_order``
      - Triggers leave the queue in the order they were pushed, each exactly
        once, with the fields they were pushed with.
      - smtbmc boolector
-     - proved, k-induction of length 2
+     - proved, k-induction of length 1
      - TBD
    * - ``entry_owner``
      - Every entry is free, in exactly one crossing list, or being read, and
        a walk reads every entry of its crossing once.
      - abc bmc3
-     - bounded, depth TBD
+     - bounded, depth 81
      - TBD
 
 The run times were measured on a shared machine under load, with one task at
@@ -132,8 +133,8 @@ it. It asserts the following:
   crossing,
 - a walk of its crossing reads it exactly once.
 
-The proof is bounded, and the unrolled design is cut down so that it reaches
-the depth of a write-to-release cycle:
+The proof is bounded. The unrolled design is cut down as follows to reach
+its depth:
 
 - Reset is asserted once, in the first cycle.
 - The latency is fixed at its minimum of 4 crossings, windows are one
@@ -142,25 +143,27 @@ the depth of a write-to-release cycle:
   first and the last cycle of a crossing, so at most two per crossing.
 - The read words of the index column-count and drop-mask memories and of the
   bank data memories are free values in every cycle (Yosys ``cutpoint``).
-  This only adds behaviour, because none of these words steers where an
-  entry goes.
-- Undefined values, which come only from selects past the end of an array,
-  are read as zero (``setundef -zero``).
+  This only adds behaviour, so it cannot hide a failure.
+- Undefined values in the netlist are read as zero (``setundef -zero``)
+  instead of as free values. This removes behaviour, so a fault that shows
+  only through an undefined value can be missed.
 
 After reset the banks run their relink sweep and the index clears its 32
-slots, so ready rises at cycle 34. The first crossing that can take a record
-closes at cycle 64, its walk starts at the settle phase that follows, and its
-release waits for the trigger pointer to pass it, at cycle 77. The splice
-follows three cycles later.
+slots before ready rises. A first crossing then needs the latency and the
+settle phase to close, and the frame slots of the reader and of release
+before its walk and its splice. Searches with the same harness found no read
+of the followed entry within 73 cycles and no read followed by its release
+within 80 cycles, and neither search finished at the next cycle. The depth of
+81 cycles therefore covers reset, the relink sweep, admission, appends and
+free-list pops, but not a full write-to-release cycle.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The entry proof is bounded at 81 cycles. This reaches ready, admission,
-  appends and free-list pops in both banks, but not the release of a crossing
-  that holds a record, so the splice half of the invariant and the walk
-  assertions are not proved. Deeper runs did not finish within the time
-  limit of the target.
+- The entry proof is bounded at 81 cycles, which ends before the release of
+  a crossing that holds a record, so the splice half of the invariant and
+  the walk assertions are not proved. Deeper runs did not finish within the
+  time limit of the target.
 - The entry proof has no scrubber, so scrub write-back, quarantine and the
   rebuild sweep are not exercised, and no upsets are injected.
 - The full-size banks, 512 index slots, 500-crossing latency and the

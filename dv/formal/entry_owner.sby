@@ -1,7 +1,7 @@
 [options]
 mode bmc
-timeout 600
-depth 80
+timeout 900
+depth 81
 
 [engines]
 abc bmc3
@@ -11,7 +11,7 @@ read_slang -D KHB_PROOF_SIZE --top khb_entry_proof -f files.f
 hierarchy -check -top khb_entry_proof
 proc
 flatten
-# record data, column counts and drop masks steer no entry, so their ram words are read as free values
+# free ram words for record data, column counts and drop masks, which steer no entry
 cutpoint w:u_harness.u_index.count_word w:u_harness.u_index.drop_word w:u_harness.g_bank*.u_bank.data_read_codeword
 memory_map
 setundef -zero

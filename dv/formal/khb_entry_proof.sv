@@ -165,8 +165,8 @@ module khb_entry_proof
   assign newest_offset  = crossing_offset(newest_crossing, expiry_ptr);
 
   // records of two columns for the open crossing, once the block is ready
-  // Records come only in the first and the last cycle of a crossing, which keeps the unrolled
-  // proof deep enough for a write-to-release cycle and still meets the boundary.
+  // Records come only in the first and the last cycle of a crossing. This keeps the unrolled
+  // proof small and still puts a record on each side of the boundary.
   always_comb begin
     if (rst_n && record_valid) begin
       assume (ready);

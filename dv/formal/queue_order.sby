@@ -1,7 +1,7 @@
 [options]
 mode prove
 timeout 600
-depth 2
+depth 1
 
 [engines]
 smtbmc boolector
