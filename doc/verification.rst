@@ -9,7 +9,7 @@ read with ``KHB_PROOF_SIZE`` defined, so the package gives 2 banks of 16
 entries and 32 crossing slots (see the proof sizes in the interface
 specification). Each property is one SymbiYosys file and one task. The
 harnesses keep all ghost state and every environment assumption. The product
-RTL is read unchanged.
+RTL files are read unchanged.
 
 ``make formal`` runs every task, one at a time by default (``FORMAL_JOBS``),
 because a k-induction task already runs its base case and its induction step
@@ -39,28 +39,28 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        or expiry pointer never changes an output of the timebase.
      - smtbmc yices
      - proved, k-induction of length 1
-     - TBD
+     - 1 s
    * - ``queue_upset``
      - A wrong value in one copy of any of the 32 trigger binding registers
        never changes an output of the trigger queue.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - TBD
+     - 162 s
    * - ``queue_order``
      - Triggers leave the queue in the order they were pushed, each exactly
        once, with the fields they were pushed with.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - TBD
+     - 25 s
    * - ``entry_owner``
      - Every entry is free, in exactly one crossing list, or being read, and
        a walk reads every entry of its crossing once.
      - abc bmc3
      - bounded, depth 81
-     - TBD
+     - 274 s
 
-The run times were measured on a shared machine under load, with one task at
-a time.
+The run times were measured with ``make formal`` on a shared machine under
+load, one task at a time. The whole target took 7 minutes 43 seconds.
 
 Pointer copies
 ~~~~~~~~~~~~~~
@@ -236,4 +236,4 @@ tree, and each run failed on the assertion named here.
      - head fields at the pop of the followed trigger, step 4
    * - ``entry_owner``
      - the bank never takes its prefetched entry on an append
-     - append of a listed entry, step 39
+     - append of a listed entry, step 51
