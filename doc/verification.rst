@@ -237,3 +237,7 @@ tree, and each run failed on the assertion named here.
    * - ``entry_owner``
      - the bank never takes its prefetched entry on an append
      - append of a listed entry, step 51
+
+The entry checker was run once in the same way, against a release that hands
+each bank its list with the tail in place of the head.
+``top_load::all_columns_saturated`` failed on ``splice_frees_its_list``.
