@@ -218,3 +218,244 @@ top-level simulations took 1,670 s instrumented and 2,157 s plain on a shared
 machine whose load varied by more than that. ``make test KHB_COVERAGE=1``
 followed by ``make coverage-report`` therefore gives the test results and the
 coverage report from one run of the suite.
+
+Formal proofs
+-------------
+
+The formal proofs run in SymbiYosys on harnesses in ``dv/formal`` that are
+read with ``KHB_PROOF_SIZE`` defined, so the package gives 2 banks of 16
+entries and 32 crossing slots (see the proof sizes in the interface
+specification). Each property is one SymbiYosys file and one task. The
+harnesses keep all ghost state and every environment assumption. The product
+RTL files are read unchanged.
+
+``make formal`` runs every task, one at a time by default (``FORMAL_JOBS``),
+because a k-induction task already runs its base case and its induction step
+as two solver processes. It prints one line per property with its status, the
+depth or induction length, the engine and the run time, and it fails unless
+every task passes. A failed, undecided or erroring task fails the target, and
+so does a task that runs past the time limit in its file (600 seconds, and
+900 seconds for the entry proof). Logs and traces are written to
+``build/formal``.
+
+Yosys reads each property as an immediate assertion of one expression, with
+explicit history registers where the property spans cycles. The same property
+is written as concurrent SVA in a bound checker, which runs in Verilator in
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 22 8
+
+   * - task
+     - property
+     - engine
+     - result
+     - time
+   * - ``timebase_upset``
+     - A wrong value in one copy of the phase counter or the write, trigger
+       or expiry pointer never changes an output of the timebase.
+     - smtbmc yices
+     - proved, k-induction of length 1
+     - 1 s
+   * - ``queue_upset``
+     - A wrong value in one copy of any of the 32 trigger binding registers
+       never changes an output of the trigger queue.
+     - smtbmc boolector
+     - proved, k-induction of length 1
+     - 162 s
+   * - ``queue_order``
+     - Triggers leave the queue in the order they were pushed, each exactly
+       once, with the fields they were pushed with.
+     - smtbmc boolector
+     - proved, k-induction of length 1
+     - 25 s
+   * - ``entry_owner``
+     - Every entry is free, in exactly one crossing list, or being read, and
+       a walk reads every entry of its crossing once.
+     - abc bmc3
+     - bounded, depth 81
+     - 274 s
+
+The run times were measured with ``make formal`` on a shared machine under
+load, one task at a time. The whole target took 7 minutes 43 seconds.
+
+Pointer copies
+~~~~~~~~~~~~~~
+
+The pointer-copy property is proved on a miter. Two instances of the unit get
+the same inputs, and the harness asserts that every output is equal in every
+cycle. In the second instance the D input of every copy flip-flop of every
+covered ``khb_tmr_reg`` is cut from the register's next value and connected
+to a harness net instead. That net carries the reset value in reset, the
+register's own next value otherwise, and in any cycle in which the free
+deposit inputs select this copy, a free value. One deposit can land in every
+cycle, so the proof covers a single wrong copy at an arbitrary cycle and also
+a new wrong copy in every cycle, at most one per cycle. The D inputs are
+rewired by ``connect -port`` in the Yosys script of the task (and by
+``khb_queue_upset_connect.tcl`` for the queue), after ``proc`` and before
+``flatten``. The flip-flops are found by the names that ``read_slang`` gives
+them (``$driver$u_upset.u_phase.copy[0]`` and so on), so a renamed register
+or instance makes the script fail rather than prove a smaller claim.
+
+=============== ========================================== ==========================================
+miter           registers covered                          outputs compared
+=============== ========================================== ==========================================
+timebase_upset  phase, write pointer, trigger pointer,     phase, boundary, settle, write pointer,
+                expiry pointer (three copies each)         trigger pointer, expiry pointer
+queue_upset     binding (window and first run) of all 32   head valid, count, and with a valid head
+                queue entries (three copies each)          the tag, crossing, window, first run and
+                                                           uncorrectable flag
+=============== ========================================== ==========================================
+
+``pointer_disagree`` and ``corrected`` are not compared, because they are
+meant to report the wrong copy. Both miters are run in the default build only,
+because the lite build has one copy of each register. The expiry advance
+input of the timebase and every input of the queue are free and shared by the
+two instances. This is sound for the whole block: while every output of the
+unit is equal, the rest of the block sees the same values and drives the same
+inputs back.
+
+Trigger order
+~~~~~~~~~~~~~
+
+The order proof follows one arbitrary pushed trigger, chosen by a free input
+at its push. The harness records its fields and the number of triggers ahead
+of it, counts that number down on every pop, and asserts that the head at the
+pop that takes the followed trigger carries the recorded fields with no
+uncorrectable flag. Two environment assumptions come from the matcher: a push
+finds the queue below 32 entries, and a pop takes a valid head. The queue
+checker asserts both in simulation. The event builder pops the queue head and
+sends one event per pop, so events leave in trigger order. The builder itself
+is not part of the proof.
+
+Entry invariant
+~~~~~~~~~~~~~~~
+
+The entry proof runs on ``khb_proof_harness``, which contains the timebase,
+admission, the crossing index, two banks, release and the crossing reader. The
+wrapper ``khb_entry_proof`` plays the run table of the matcher. A trigger asks
+for a run of one crossing from the trigger pointer to three crossings past it,
+runs are made in crossing order and copied in order, and release of the
+expiry crossing waits while its run is still to be copied, as in the matcher.
+The event buffer is drained at once.
+
+One entry of one bank is chosen at reset by free inputs. The wrapper follows
+its owner from the bank's operations: an append of the entry lists it under
+the crossing of its record, and a splice of that crossing in that bank frees
+it. It asserts the following:
+
+- a free-list pop never takes the entry while it is listed,
+- an append never takes it while it is listed, and only from the prefetch,
+- a read of the entry is made only while it is listed, by the walk of its own
+  crossing,
+- a walk of its crossing reads it exactly once.
+
+The proof is bounded. The unrolled design is cut down as follows to reach
+its depth:
+
+- Reset is asserted once, in the first cycle.
+- The latency is fixed at its minimum of 4 crossings, windows are one
+  crossing, and the other configuration fields keep their reset values.
+- Records come from two columns, for the open crossing, and only in the
+  first and the last cycle of a crossing, so at most two per crossing.
+- The read words of the index column-count and drop-mask memories and of the
+  bank data memories are free values in every cycle (Yosys ``cutpoint``).
+  This only adds behaviour, so it cannot hide a failure.
+- Undefined values in the netlist are read as zero (``setundef -zero``)
+  instead of as free values. This removes behaviour, so a fault that shows
+  only through an undefined value can be missed.
+
+After reset the banks run their relink sweep and the index clears its 32
+slots before ready rises. A first crossing then needs the latency and the
+settle phase to close, and the frame slots of the reader and of release
+before its walk and its splice. Searches with the same harness found no read
+of the followed entry within 73 cycles and no read followed by its release
+within 80 cycles, and neither search finished at the next cycle. The depth of
+81 cycles therefore covers reset, the relink sweep, admission, appends and
+free-list pops, but not a full write-to-release cycle.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The entry proof is bounded at 81 cycles, which ends before the release of
+  a crossing that holds a record, so the splice half of the invariant and
+  the walk assertions are not proved. Deeper runs did not finish within the
+  time limit of the target.
+- The entry proof has no scrubber, so scrub write-back, quarantine and the
+  rebuild sweep are not exercised, and no upsets are injected.
+- The full-size banks, 512 index slots, 500-crossing latency and the
+  256-entry event buffer are not proved. The entry and list logic depends on
+  these sizes only through widths.
+- The order proof covers the trigger queue, not the event builder or the
+  output link. The upset miters cover the timebase and the trigger-queue
+  bindings, and not the coded registers or the other copies.
+- Neither the reading of each record once into its event, beyond the walk
+  assertion above, nor a bound on the time from a queued trigger to its
+  header is proved. The event latency is measured in simulation.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+Each property also runs as concurrent SVA in every top-level test, and in the
+unit tests whose units contain the checked module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - checker
+     - bound to
+     - assertions
+   * - ``khb_entry_checker``, one per bank in ``khb_entry_checkers``
+     - ``khb_top``
+     - ``append_takes_free_entry``, ``pop_takes_free_entry``,
+       ``read_of_listed_entry``, ``splice_frees_its_list``
+   * - ``khb_tmr_checker``
+     - ``khb_tmr_reg``
+     - ``single_upset_masked`` (``single_copy_value`` in the lite build)
+   * - ``khb_queue_order_checker``
+     - ``khb_trigger_queue``
+     - ``pop_of_valid_head``, ``no_push_when_full``, ``head_in_push_order``
+
+The entry checker follows every entry of a bank. An append lists its entry
+and records the link word it writes, and a splice walks those links from the
+list head and must free exactly the list count of listed entries, ending at
+the list tail. It is bound at the top level only, because the unit testbench
+of the bank splices and reads lists that no append built. The copy checker
+asserts that while at least two copies hold the value the register was
+loaded with, the voted value equals it. The order checker keeps every pushed
+trigger and compares the head at each pop, except a head that decoded as
+uncorrectable. Its first two assertions are the assumptions of the formal
+order proof.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run once against a planted fault in a scratch copy of the
+tree, and each run failed on the assertion named here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - task
+     - planted fault
+     - failed assertion
+   * - ``timebase_upset``
+     - ``khb_tmr_reg`` drives ``value`` from copy 0 alone
+     - outputs equal, step 1
+   * - ``queue_upset``
+     - the same fault, with the helper assertions removed
+     - outputs equal, step 3
+   * - ``queue_order``
+     - the queue head register loads ``entry_value[head_index]`` instead of
+       ``entry_value[next_head_index]``
+     - head fields at the pop of the followed trigger, step 4
+   * - ``entry_owner``
+     - the bank never takes its prefetched entry on an append
+     - append of a listed entry, step 51
+
+The entry checker was run once in the same way, against a release that hands
+each bank its list with the tail in place of the head.
+``top_load::all_columns_saturated`` failed on ``splice_frees_its_list``.

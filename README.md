@@ -51,7 +51,7 @@ tests that cover them are in `doc/design_review.rst`, and the coverage measure a
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench and tests |
 | `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, ingress, matcher, output, registers, scrubber and timebase |
 | `dv/coverage/` | coverage switch of the simulation builds, coverage report and its exclusions |
-| `dv/formal/` | harness that builds the entry-holding units and the timebase at the proof size |
+| `dv/formal/` | proof harnesses, miters and SymbiYosys tasks at the proof size, and their runner |
 | `dv/mutants/` | mutant table, its draw script, its runner and the equivalence proof of a surviving mutant |
 | `syn/` | Yosys synthesis script, SDC, OpenSTA script, cell report and three-copy check |
 | `doc/` | specification and design review |
@@ -73,6 +73,7 @@ Python packages.
 | `make mutants` | applies the mutants of the units in `dv/mutants/units.txt` to copies and runs their tests |
 | `make synth` | maps both builds to the ASAP7 RVT slow-corner cells and the platform's fake RAM macros, reports cells per unit, and fails unless every triplicated register keeps three flip-flops per bit (one in the lite build) |
 | `make timing` | OpenSTA times the default netlist at 3,125 ps, slow corner, data pins only with an ideal clock, and fails on negative setup slack |
+| `make formal` | SymbiYosys proofs at 2 banks of 16 entries, one line per property, fails unless every proof passes |
 | `make formal-elab` | reads the proof harness at 2 banks of 16 entries with Yosys |
 
 The test command is `make test`. `make synth`, `make timing` and `make formal-elab` run outside CI.
@@ -121,7 +122,7 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 
 | item | state |
 | --- | --- |
-| formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
+| formal proofs | `make formal` proves the pointer-copy invariant on the timebase and the trigger-queue bindings and the trigger order of the queue by k-induction. The entry invariant is proved only to a bounded depth that ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
 | cover points | `make coverage` fails because 2 of its 35 cover points are never hit: the quarantine causes of an uncorrectable free-list register, which has no test access path, and of a free-count difference at the audit. Six points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what each lacks. |
 | miscorrected list count | `top_quarantine::audit_miscorrected_list_count` fails as expected: a three-bit upset of a list codeword that decodes as a single error trips the index checker's `list_matches_writes` assertion at the first read of the word, before the audit can find the free-count difference. |
