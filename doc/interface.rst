@@ -139,8 +139,10 @@ credits. A record may be sent (``column_valid[c]`` high for one cycle with
 ``column_record[c]``) only when the sender holds a credit, and sending it uses
 the credit. A credit seen in a cycle can be used from the next cycle. A record
 sent without a credit, and any record sent while ``ready`` is low, is dropped,
-counted once in PROTOCOL_ERRORS and sets STATUS bit 1. While ``ready`` is low
-the column FIFOs are empty.
+counted once in PROTOCOL_ERRORS and sets STATUS bit 1. All 16 columns can
+break the protocol in the same cycle and each of their records is counted, so
+PROTOCOL_ERRORS stays exact until it saturates. While ``ready`` is low the
+column FIFOs are empty.
 
 Admission takes at most one record per cycle, from the column FIFOs in round
 robin, and only in the six admission phases 7, 0, 1, 2, 3 and 4. A record is
@@ -499,7 +501,7 @@ Writes to QUOTA, LATENCY, WINDOW, THRESHOLD and SCRUB_INTERVAL go to the shadow
 registers and are in force from a later boundary as described under
 Configuration. A W1C bit that is written in the same cycle as a new error of its
 kind stays set. A counter that is written in the same cycle as it counts holds
-zero or one afterwards, and the order is free.
+zero or the amount counted in that cycle afterwards, and the order is free.
 
 Limits
 ------
@@ -601,7 +603,7 @@ credit return and word on one channel             both counted, so a return at a
 quota change while the pool is full               in force from the next boundary. Entries above a lowered quota are kept, and the column is refused until its usage falls below the quota. A raised quota still meets the pool and threshold test.
 readback with the reply queue full                ``pready`` stays low until a reply leaves. The value is taken in the cycle the write completes.
 APB write in phase 7                              in force one crossing later than a write in phases 0 to 6
-counter written while counting                    free, the counter holds zero or one
+counter written while counting                    free, the counter holds zero or the amount of that cycle
 W1C write and a new error in one cycle            the bit stays set
 ================================================= ================================================================
 

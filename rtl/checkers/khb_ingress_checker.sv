@@ -11,7 +11,9 @@ module khb_ingress_checker
     input logic [NUM_COLUMNS-1:0] fifo_full,
     input logic [NUM_COLUMNS-1:0][$clog2(COLUMN_CREDITS+1)-1:0] fifo_count,
     input logic [NUM_COLUMNS-1:0][COLUMN_CREDIT_W-1:0] credits,
-    input logic [NUM_COLUMNS-1:0] column_credit
+    input logic [NUM_COLUMNS-1:0] column_credit,
+    input logic [NUM_COLUMNS-1:0] violation,
+    input logic [COLUMN_W:0] protocol_errors
 );
 
   // The simulator can see a clock edge at time zero, before the testbench drives reset, so
@@ -29,6 +31,7 @@ module khb_ingress_checker
   logic [NUM_COLUMNS-1:0] credits_in_range;
   logic [NUM_COLUMNS-1:0] credits_conserved;
   logic [NUM_COLUMNS-1:0] taken_before;
+  int violations_before;
 
   always_comb begin
     for (int column = 0; column < NUM_COLUMNS; column++) begin
@@ -40,6 +43,7 @@ module khb_ingress_checker
 
   always_ff @(posedge clk) begin
     taken_before <= pop;
+    violations_before <= rst_n ? $countones(violation) : 0;
   end
 
   // fifo and credit bounds
@@ -69,6 +73,11 @@ module khb_ingress_checker
   idle_while_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !ready |-> accepted == '0 && !take && column_credit == '0);
+
+  // every violation reported once
+  violations_reported :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(protocol_errors) == violations_before);
 
 endmodule
 

@@ -211,7 +211,7 @@ package khb_pkg;
   typedef struct packed {
     logic [NUM_COLUMNS-1:0] refused;
     logic [NUM_COLUMNS-1:0] late;
-    logic protocol_error;
+    logic [COLUMN_W:0] protocol_errors;
     logic trigger_accepted;
     logic trigger_lost;
     logic event_sent;

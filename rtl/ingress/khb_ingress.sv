@@ -8,12 +8,11 @@ module khb_ingress
     input logic [NUM_COLUMNS-1:0][RECORD_W-1:0] column_record,
     output logic [NUM_COLUMNS-1:0] column_credit,
     khb_stream_if.source record_bus,
-    output logic protocol_error
+    output logic [COLUMN_W:0] protocol_errors
 );
 
   localparam int FIFO_COUNT_W = $clog2(COLUMN_CREDITS + 1);
   localparam int GRANT_COUNT_W = $clog2(COLUMN_CREDITS);
-  localparam int PENDING_W = 8;
 
   logic ready_previous;
   logic [GRANT_COUNT_W-1:0] grants_left;
@@ -36,7 +35,6 @@ module khb_ingress
   logic any_waiting;
   logic take;
   logic [COLUMN_W:0] violations_now;
-  logic [PENDING_W-1:0] violations_pending;
   column_record_t offered;
 
   // start-up credit grant
@@ -142,8 +140,8 @@ module khb_ingress
   assign column_credit = ready ? credit_return : '0;
 
   // protocol errors
-  // Several columns can break the protocol in one cycle, so the errors queue up and leave as
-  // one pulse per cycle to keep the counter exact.
+  // Every column can break the protocol in the same cycle, so the count of the cycle is passed
+  // on and PROTOCOL_ERRORS adds it whole.
   always_comb begin
     violations_now = '0;
     for (int column = 0; column < NUM_COLUMNS; column++) begin
@@ -153,15 +151,9 @@ module khb_ingress
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      violations_pending <= '0;
-      protocol_error <= 1'b0;
+      protocol_errors <= '0;
     end else begin
-      protocol_error <= violations_pending != '0 || violations_now != '0;
-      if (violations_pending + PENDING_W'(violations_now) < violations_pending) begin
-        violations_pending <= '1;
-      end else if (violations_pending != '0 || violations_now != '0) begin
-        violations_pending <= violations_pending + PENDING_W'(violations_now) - 1'b1;
-      end
+      protocol_errors <= violations_now;
     end
   end
 

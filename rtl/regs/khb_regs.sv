@@ -66,7 +66,9 @@ module khb_regs
   localparam int COUNT_UNCORRECTABLE = COUNT_CORRECTED + NUM_UPSET_SOURCES;
   localparam int NUM_COUNTERS = COUNT_UNCORRECTABLE + NUM_UPSET_SOURCES;
   localparam int COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
+  localparam int COUNT_PROTOCOL_ERRORS = COUNT_BLOCK;
   localparam int COUNT_CREDIT_ERRORS = COUNT_BLOCK + 6;
+  localparam int AMOUNT_W = COLUMN_W + 1;
 
   typedef struct packed {
     logic valid;
@@ -107,7 +109,7 @@ module khb_regs
   endfunction
 
   function automatic logic [COUNTER_W-1:0] count_up(input logic [COUNTER_W-1:0] value,
-                                                    input logic [1:0] amount);
+                                                    input logic [AMOUNT_W-1:0] amount);
     logic [COUNTER_W:0] sum;
     sum = {1'b0, value} + (COUNTER_W + 1)'(amount);
     return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
@@ -140,7 +142,7 @@ module khb_regs
   logic protocol_error_seen;
   logic credit_error_seen;
   logic [NUM_COUNTERS-1:0] counter_pulse;
-  logic [1:0] counter_amount[NUM_COUNTERS];
+  logic [AMOUNT_W-1:0] counter_amount[NUM_COUNTERS];
   logic [COUNTER_W-1:0] counter[NUM_COUNTERS];
   counter_slot_t report_counter;
 
@@ -278,7 +280,7 @@ module khb_regs
       protocol_error_seen <= 1'b0;
       credit_error_seen   <= 1'b0;
     end else begin
-      protocol_error_seen <= pulses.protocol_error ||
+      protocol_error_seen <= (|pulses.protocol_errors) ||
           (protocol_error_seen && !(write_commit && write_status && pwdata[STATUS_PROTOCOL_ERROR]));
       credit_error_seen <= (|pulses.credit_error) ||
           (credit_error_seen && !(write_commit && write_status && pwdata[STATUS_CREDIT_ERROR]));
@@ -296,17 +298,19 @@ module khb_regs
     pulses.event_sent,
     pulses.trigger_lost,
     pulses.trigger_accepted,
-    pulses.protocol_error,
+    |pulses.protocol_errors,
     pulses.late,
     pulses.refused
   };
 
-  // both output channels can drop a credit in one cycle
+  // counts above one per cycle
   always_comb begin
     for (int index = 0; index < NUM_COUNTERS; index++) begin
-      counter_amount[index] = {1'b0, counter_pulse[index]};
+      counter_amount[index] = AMOUNT_W'(counter_pulse[index]);
     end
-    counter_amount[COUNT_CREDIT_ERRORS] = 2'(pulses.credit_error[0]) + 2'(pulses.credit_error[1]);
+    counter_amount[COUNT_PROTOCOL_ERRORS] = pulses.protocol_errors;
+    counter_amount[COUNT_CREDIT_ERRORS] = AMOUNT_W'(pulses.credit_error[0]) +
+        AMOUNT_W'(pulses.credit_error[1]);
   end
 
   // A write clears the counter and drops an event of the same cycle.

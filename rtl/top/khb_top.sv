@@ -95,7 +95,7 @@ module khb_top
       .column_record(column_record),
       .column_credit(column_credit),
       .record_bus(record_bus),
-      .protocol_error(pulses.protocol_error)
+      .protocol_errors(pulses.protocol_errors)
   );
 
   khb_admission u_admission (

@@ -22,7 +22,7 @@ async def start(dut):
 
 
 async def count_pulses(dut, send_cycles, columns, drain_cycles):
-    """Sends a record on every chosen column in every cycle while ready is low, counts protocol_error pulses."""
+    """Sends a record on every chosen column in every cycle while ready is low, sums the protocol error counts."""
     rng = random.Random(20265)
     pulses = 0
     mask = sum(1 << column for column in columns)
@@ -32,7 +32,7 @@ async def count_pulses(dut, send_cycles, columns, drain_cycles):
         dut.column_valid.value = mask if sending else 0
         dut.column_record.value = rng.getrandbits(NUM_COLUMNS * RECORD_W) if sending else 0
         await ReadOnly()
-        pulses += int(dut.protocol_error.value)
+        pulses += int(dut.protocol_errors.value)
         assert int(dut.column_credit.value) == 0, "credit returned while ready is low"
         assert int(dut.record_valid.value) == 0, "record passed on while ready is low"
     await FallingEdge(dut.clk)

@@ -16,7 +16,7 @@ module khb_regs_unit
 
     // block state
     input logic [PHASE_W-1:0] phase,
-    input logic protocol_error,
+    input logic [COLUMN_W:0] protocol_errors,
     input logic [1:0] credit_error,
 
     // service channel
@@ -44,7 +44,7 @@ module khb_regs_unit
 
   always_comb begin
     pulses = '0;
-    pulses.protocol_error = protocol_error;
+    pulses.protocol_errors = protocol_errors;
     pulses.credit_error = credit_error;
   end
 

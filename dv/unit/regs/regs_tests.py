@@ -17,7 +17,7 @@ async def start(dut):
     dut.paddr.value = 0
     dut.pwdata.value = 0
     dut.phase.value = 0
-    dut.protocol_error.value = 0
+    dut.protocol_errors.value = 0
     dut.credit_error.value = 0
     for _ in range(4):
         await FallingEdge(dut.clk)
@@ -63,15 +63,15 @@ async def pulse(dut, signal, value, cycles):
 @cocotb.test()
 async def counter_saturates(dut):
     await start(dut)
-    await pulse(dut, dut.protocol_error, 1, 1000)
+    await pulse(dut, dut.protocol_errors, 1, 1000)
     count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
     assert count == 1000, f"PROTOCOL_ERRORS {count} after 1000 pulses"
 
     # past the top of the counter
-    await pulse(dut, dut.protocol_error, 1, COUNTER_MAX)
+    await pulse(dut, dut.protocol_errors, 1, COUNTER_MAX)
     count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
     assert count == COUNTER_MAX, f"PROTOCOL_ERRORS {count} after {COUNTER_MAX + 1000} pulses"
-    await pulse(dut, dut.protocol_error, 1, 10)
+    await pulse(dut, dut.protocol_errors, 1, 10)
     count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
     assert count == COUNTER_MAX, f"PROTOCOL_ERRORS {count} did not hold at the top"
 
@@ -80,6 +80,34 @@ async def counter_saturates(dut):
     assert not error, "PSLVERR on a counter write"
     count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
     assert count == 0, f"PROTOCOL_ERRORS {count} after a clearing write"
+
+
+@cocotb.test()
+async def protocol_errors_of_all_columns(dut):
+    await start(dut)
+
+    # sixteen columns breaking the protocol in every cycle
+    await pulse(dut, dut.protocol_errors, 16, 4000)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == 64000, f"PROTOCOL_ERRORS {count} after 4000 cycles of 16"
+    await pulse(dut, dut.protocol_errors, 16, 95)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == 65520, f"PROTOCOL_ERRORS {count} after 4095 cycles of 16"
+
+    # an add that reaches the top exactly, then adds past it
+    await pulse(dut, dut.protocol_errors, 15, 1)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == COUNTER_MAX, f"PROTOCOL_ERRORS {count} after 65535 violations"
+    await pulse(dut, dut.protocol_errors, 16, 10)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == COUNTER_MAX, f"PROTOCOL_ERRORS {count} did not hold at the top"
+
+    # any write clears
+    _, error = await access(dut, True, ADDRESS_PROTOCOL_ERRORS, 0)
+    assert not error, "PSLVERR on a counter write"
+    await pulse(dut, dut.protocol_errors, 7, 3)
+    count = await read(dut, ADDRESS_PROTOCOL_ERRORS)
+    assert count == 21, f"PROTOCOL_ERRORS {count} after a clear and 3 cycles of 7"
 
 
 @cocotb.test()

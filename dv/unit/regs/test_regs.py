@@ -6,6 +6,7 @@ from unit_build import UnitBuild
 UNIT_FOLDERS = ("rtl/common/", "rtl/interfaces/", "rtl/regs/")
 TESTS = [
     "counter_saturates",
+    "protocol_errors_of_all_columns",
     "credit_errors_of_both_channels",
 ]
 

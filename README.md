@@ -124,7 +124,6 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
 | layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
 | cover points | `make coverage` fails because 8 of its 35 cover points are never hit: a quota change while the shared pool is exactly full, an access on each port in the first cycle with `ready` high (four points), and the quarantine causes of a list codeword first read by release, an uncorrectable free-list register and a free-count difference at the audit. `doc/verification.rst` says what each lacks. |
-| protocol error count | `dv/unit/ingress::protocol_error_flood` fails as expected: with more than 255 records sent without a credit waiting for their pulse, the rest are not counted, so PROTOCOL_ERRORS ends below the number of records sent. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
