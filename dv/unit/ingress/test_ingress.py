@@ -7,6 +7,7 @@ UNIT_FOLDERS = ("rtl/common/", "rtl/interfaces/", "rtl/ingress/")
 TESTS = [
     "protocol_errors_counted",
     "protocol_error_flood",
+    "credit_grant_after_reset",
 ]
 
 
