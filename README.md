@@ -115,7 +115,11 @@ first 30 were drawn by `dv/mutants/draw.py` from the seed `koshiki-first-draw` b
 M34 from the scrubber's files with the seed `koshiki-scrubber-draw`. M32 survived its first test
 (`audit_repairs_usage`) and is killed by `top_load::quota_change_pool_full`, which is now its test. M33 is proved
 equivalent to the original by eqy (`dv/mutants/equivalence/prove.sh M33`), because its extra loop pass writes only an
-index that does not exist. M19 is waived (see below). Every other mutant is killed by its test.
+index that does not exist. M30 left the table when the ingress error count was rewritten and its line was gone, and
+M35 was drawn in its place from the ingress files with the seed `koshiki-ingress-draw`. M35 changes the reset value of
+the register in which the ingress keeps the previous cycle's `ready`. The block never shows it, because `ready` stays
+low for at least 1,024 cycles after reset, so M35 survived `top_smoke::smoke`. It is killed by the ingress unit test
+`credit_grant_after_reset`, which raises `ready` in the first cycle after reset and is now its test. M19 is waived (see below). Every other mutant is killed by its test.
 
 ## Known issues
 
