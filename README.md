@@ -116,7 +116,11 @@ first 30 were drawn by `dv/mutants/draw.py` from the seed `koshiki-first-draw` b
 M34 from the scrubber's files with the seed `koshiki-scrubber-draw`. M32 survived its first test
 (`audit_repairs_usage`) and is killed by `top_load::quota_change_pool_full`, which is now its test. M33 is proved
 equivalent to the original by eqy (`dv/mutants/equivalence/prove.sh M33`), because its extra loop pass writes only an
-index that does not exist. M19 is waived (see below). Every other mutant is killed by its test.
+index that does not exist. M30 left the table when the ingress error count was rewritten and its line was gone, and
+M35 was drawn in its place from the ingress files with the seed `koshiki-ingress-draw`. M35 changes the reset value of
+the register in which the ingress keeps the previous cycle's `ready`. The block never shows it, because `ready` stays
+low for at least 1,024 cycles after reset, so M35 survived `top_smoke::smoke`. It is killed by the ingress unit test
+`credit_grant_after_reset`, which raises `ready` in the first cycle after reset and is now its test. M19 is waived (see below). Every other mutant is killed by its test.
 
 ## Known issues
 
@@ -126,7 +130,6 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
 | cover points | `make coverage` fails because 2 of its 35 cover points are never hit: the quarantine causes of an uncorrectable free-list register, which has no test access path, and of a free-count difference at the audit. Six points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what each lacks. |
 | miscorrected list count | `top_quarantine::audit_miscorrected_list_count` fails as expected: a three-bit upset of a list codeword that decodes as a single error trips the index checker's `list_matches_writes` assertion at the first read of the word, before the audit can find the free-count difference. |
-| protocol error count | `dv/unit/ingress::protocol_error_flood` fails as expected: with more than 255 records sent without a credit waiting for their pulse, the rest are not counted, so PROTOCOL_ERRORS ends below the number of records sent. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
