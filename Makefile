@@ -54,16 +54,18 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat -top $(TOP)" > /dev/null
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
-test:
-	KHB_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n $(JOBS) --dist loadfile -rfEx \
-		--junitxml=$(BUILD_DIR)/test-results.xml dv
-
-# line, branch and cover-point coverage of an instrumented run of the whole test suite
+# the suite runs instrumented by default, which costs little because the testbench dominates the run time
+COVERAGE ?= 1
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 
-coverage:
+test:
 	rm -rf $(COVERAGE_DIR)/data
-	$(MAKE) test KHB_COVERAGE=1 || { $(MAKE) coverage-report; exit 1; }
+	KHB_COVERAGE=$(COVERAGE) KHB_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n $(JOBS) --dist loadfile \
+		-rfEx --junitxml=$(BUILD_DIR)/test-results.xml dv
+
+# line, branch and cover-point coverage of an instrumented run of the whole test suite
+coverage:
+	$(MAKE) test COVERAGE=1 || { $(MAKE) coverage-report; exit 1; }
 	$(MAKE) coverage-report
 
 coverage-report:
