@@ -31,6 +31,7 @@ module khb_admission_checker
     input logic [NUM_BANKS-1:0] append_valid,
     input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     input logic state_uncorrectable,
+    input logic [NUM_COLUMNS:0] counter_uncorrectable_first,
     input logic shared_trusted,
     input logic recount_active,
     input logic recount_last,
@@ -62,16 +63,20 @@ module khb_admission_checker
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
 
-  // counters cannot be checked once a coded word was lost
+  // Usage cannot be checked once a usage codeword was lost. The shared count is recounted, so
+  // an upset of its own word leaves every check below in force.
   logic state_lost;
+  logic state_lost_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_lost <= 1'b0;
-    end else if (state_uncorrectable) begin
-      state_lost <= 1'b1;
+      state_lost_before <= 1'b0;
+    end else if (state_lost) begin
+      state_lost_before <= 1'b1;
     end
   end
+
+  assign state_lost = state_lost_before || counter_uncorrectable_first[NUM_COLUMNS-1:0] != '0;
 
   // A reload value stands for the column before the admission decided in the previous cycle,
   // so the model adds that admission back.
@@ -138,7 +143,7 @@ module khb_admission_checker
       int'(audit_shared) == shared_sum);
 
   shared_exact_after_recount :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || state_uncorrectable) $past(
       recount_last
   ) |-> int'(audit_shared) == shared_sum);
 
@@ -283,6 +288,7 @@ bind khb_admission khb_admission_checker u_checker (
     .*,
     .record_valid(record_bus.valid),
     .record_ready(record_bus.ready),
+    .counter_uncorrectable_first(u_usage.counter_uncorrectable_first),
     .recount_active(u_usage.recount_active),
     .recount_last(u_usage.recount_last),
     .decide_slot(stage2.entry.record.stamp),
