@@ -31,7 +31,7 @@ module khb_admission_checker
     input logic [NUM_BANKS-1:0] append_valid,
     input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     input logic state_uncorrectable,
-    input logic [NUM_COLUMNS:0] counter_uncorrectable_first,
+    input logic [NUM_COLUMNS-1:0] usage_uncorrectable_first,
     input logic shared_trusted,
     input logic recount_active,
     input logic recount_last,
@@ -76,7 +76,7 @@ module khb_admission_checker
     end
   end
 
-  assign state_lost = state_lost_before || counter_uncorrectable_first[NUM_COLUMNS-1:0] != '0;
+  assign state_lost = state_lost_before || usage_uncorrectable_first != '0;
 
   // A reload value stands for the column before the admission decided in the previous cycle,
   // so the model adds that admission back.
@@ -288,7 +288,7 @@ bind khb_admission khb_admission_checker u_checker (
     .*,
     .record_valid(record_bus.valid),
     .record_ready(record_bus.ready),
-    .counter_uncorrectable_first(u_usage.counter_uncorrectable_first),
+    .usage_uncorrectable_first(u_usage.counter_uncorrectable_first[NUM_COLUMNS-1:0]),
     .recount_active(u_usage.recount_active),
     .recount_last(u_usage.recount_last),
     .decide_slot(stage2.entry.record.stamp),
