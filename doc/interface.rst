@@ -186,8 +186,8 @@ crossing's drop mask is set.
 #. usage(c) < QUOTA[c].
 #. usage(c) < 64 (the reserve), or the shared count is trusted, shared < pool
    capacity and the threshold test passes.
-#. When the record was taken a bank in service had a free entry, and the bank
-   chosen for the record is still in service in the cycle of the decision.
+#. The record reserved an entry when it was taken (see Free entries), and the
+   bank of that entry is still in service in the cycle of the decision.
 
 usage(c) is the number of entries that column c holds in crossings not yet
 released. The other terms are these:
@@ -207,7 +207,11 @@ k is the THRESHOLD register (reset 4, a factor of one). A quota of zero turns
 the column off. A quota below 64 limits the column to its quota. Because the 16
 reserves and the pool add up to the 4,096 entries, a column below its reserve
 and its quota is never refused for lack of space while every bank is in
-service. The shared count is trusted except while it is recounted after an
+service, with one exception. When all 4,096 entries are held, the usage that a
+release returns can reach a decision before the release has spliced the lists
+onto the free lists. A record taken in that gap, at most three cycles, finds
+no free entry and is refused by condition 4 although the returned usage puts
+its column below the reserve. The shared count is trusted except while it is recounted after an
 upset, as described under Counter upsets.
 
 An admitted record is placed at the head of its crossing's list in one of the
@@ -227,47 +231,51 @@ they are read five or more cycles after its take.
 Free entries
 ^^^^^^^^^^^^
 
-Every bank in service keeps up to two entries of its free list prefetched. A
-record for an open crossing reserves one of them when it is taken, in the bank
-that comes next in round robin among the banks in service with an unreserved
-prefetched entry, and the reservation ends with the record's append or refusal
-three cycles later. In an admission phase admission takes the record at its
-head when one of these holds:
+Every bank in service keeps up to two entries of its free list prefetched.
+A free entry of a bank is one in its free list or its prefetch, reserved or
+not. In every admission phase the ingress offers the head record of the first
+non-empty column after the column taken last, in round-robin order, and it
+chooses again in every cycle, so a waiting record can be passed by a column
+that became non-empty in between. Admission takes the offered record when one
+of these holds:
 
-* the record is late,
-* a bank in service has an unreserved prefetched entry,
-* no bank in service has a free entry, in its free list or its prefetch.
+#. The record is late.
+#. A decision in the cycle before would find usage(c) ≥ QUOTA[c], or usage(c)
+   ≥ 64 with a pool capacity of zero.
+#. A bank in service has an unreserved prefetched entry.
+#. No bank in service has a free entry.
 
-Otherwise the record waits, and so do the records behind it. A bank refills
-its prefetch when its link port is free of appends, splices and reads, so a
-record never waits more than 16 admission-phase cycles. A record taken while
-no bank in service has a free entry is refused, whatever its usage, unless it
-is late.
+Otherwise the record waits. A record taken by the third condition, and not by
+the first two, reserves one prefetched entry, in the bank that comes next in
+round robin among the banks in service with an unreserved prefetched entry.
+One round-robin pointer serves every crossing. It starts at bank 0 after
+reset, moves past the chosen bank at every reservation whatever the decision,
+and a bank that returns to service joins it in place. A reservation ends with
+the record's append or refusal three cycles after the take, and the entry can
+be reserved again from the next cycle. Only a record that reserved an entry
+can be admitted (condition 4 of the decision), so a record taken by the second
+or the fourth condition is refused unless it is late, even when usage returned
+before its decision would have admitted it. A record whose bank leaves service
+before its decision is refused, and only a record decided while its bank was
+in service is appended to a bank that is quarantined afterwards.
 
-A bank takes about two appends per crossing when it is the only bank with a
-prefetched entry, because it refills its prefetch only after the appends that
-emptied it. With
-every column backlogged, admission takes about two records per crossing for
-every bank in service, up to six.
+A bank refills its prefetch when its link port is free of appends, splices and
+the crossing reader's reads, which come at most once in three cycles on one
+bank, so a record never waits more than 16 admission-phase cycles. The cycles
+in which a waiting record is taken depend on this port traffic and are not
+specified further. ``column_credit`` shows every take. A bank takes about two
+appends per crossing when it is the only bank with a prefetched entry, because
+it refills its prefetch only after the appends that emptied it. With every
+column backlogged, admission takes about two records per crossing for every
+bank in service, up to six. These rates were measured by ``make test``
+(``dv/unit/admission``, case ``banks_out_full_rate``), with 5.97, 4.00 and
+2.02 records per crossing for one, two and three banks out.
 
-============== =============== ==========================================
-banks out      pool capacity   records taken per crossing, backlogged
-============== =============== ==========================================
-0              3,072           6.00
-1              2,048           5.97
-2              1,024           4.00
-3              0               2.02
-4              0               6, every record for an open crossing refused
-============== =============== ==========================================
-
-The rates were measured by ``make test`` (``dv/unit/admission``, case
-``banks_out_full_rate``, and ``top_load::all_columns_saturated`` for no bank
-out). When more records arrive in one crossing than the banks in service can
-take, the rest wait in the column FIFOs and are taken in later crossings,
-where they are decided by the same rule. Six records below their reserves
-that arrive in one crossing with one bank in service are therefore all
-admitted, over three crossings, unless their crossing closes first and they
-are late.
+When more records arrive in one crossing than the banks in service can take,
+the rest wait in the column FIFOs and are taken in later crossings, where they
+are decided by the same rule. Six records below their reserves that arrive in
+one crossing with one bank in service are therefore all admitted, over about
+three crossings, unless their crossing closes first and they are late.
 
 Banks out of service
 ^^^^^^^^^^^^^^^^^^^^
@@ -305,7 +313,10 @@ the 16 reserves fit exactly in the last bank.
 Nothing waits for a bank that cannot supply an entry. With four banks out, or
 with no free entry left in the banks in service, every record is taken in the
 next admission phase and refused, so admission runs at six records per
-crossing and returns every credit. A bank that returns to service after its
+crossing and returns every credit. With three banks out the records of a
+column at or above its reserve, and with any number out the records of a
+column at its quota, are taken without waiting and refused, so they never hold
+back another column. A bank that returns to service after its
 rebuild is chosen again from the cycle after it is in service. The pool
 capacity of a decision counts the banks in service in the cycle after the
 take.
@@ -314,15 +325,19 @@ Counter upsets
 ^^^^^^^^^^^^^^
 
 The 16 usage counters and the shared count are SECDED-coded registers (upset
-source 11). A single error is corrected and counted in CORRECTED[11]. A
-codeword that is uncorrectable is counted once in UNCORRECTABLE[11] in the
-cycle in which it is first read uncorrectable, and its data bits are used as
-they are stored until the register is next written.
+source 11), and all 17 codewords are decoded in every cycle. A single error is
+corrected in the cycle it appears, written back corrected at the end of that
+cycle and counted once in CORRECTED[11]. An uncorrectable codeword is counted
+once in UNCORRECTABLE[11], in the cycle in which it first reads uncorrectable,
+which is the cycle in which the upset lands. Its data bits are used as they are
+stored until the register is next written.
 
 When any of the 17 codewords is first read uncorrectable in cycle e, admission
 recounts the shared count from the usage counters. It reads one usage counter
 per cycle, column 0 in cycle e+1 to column 15 in cycle e+16, merges every
-admission and usage return of those cycles exactly, and writes the sum over
+admission, usage return and audit reload of those cycles exactly (a change to
+a column that has already been read moves the sum by its change of
+max(0, usage − 64)), and writes the sum over
 the columns of max(0, usage − 64) into the shared count at the end of cycle
 e+16. A codeword first read uncorrectable during a recount starts it again
 from column 0. From the end of a recount until a codeword is next read
@@ -334,16 +349,20 @@ follows, which is 17 cycles when no other upset meets it. A record decided in
 one of these cycles (a take in cycle t is decided in cycle t+2) is refused
 when usage(c) ≥ 64, counted in REFUSED[c] and sets its drop bit. Records below
 the reserve are decided as usual. Admission does not wait for the recount, places no record
-because of it, and is otherwise unchanged, so a wrong shared count can only
-refuse records above the reserve for the length of the recount.
+because of it, and is otherwise unchanged, so an upset of the shared count
+itself can only refuse records above the reserve for the length of the
+recount.
 
 A usage counter is not recounted. A column whose usage codeword was
 uncorrectable is decided with its stored data bits, and the recount makes the
 shared count agree with them, so records above the reserve are refused during
-that recount as well. The accounting audit reloads that column at the
-end of its next trusted pass (see Usage reload), and the reload moves the
-shared count by the same difference. In the lite build the column keeps the
-wrong usage until reset.
+that recount as well. After the recount the shared count includes the wrong
+usage, so it can close the pool for every column when the stored value is too
+high, or admit beyond the pool when it is too low. The accounting audit
+reloads that column at the end of its next trusted pass (see Usage reload),
+and the reload moves the shared count by the same difference. In the lite
+build the column and the shared count keep the error until reset. A usage
+return larger than the stored usage leaves it at zero.
 
 Usage return
 ~~~~~~~~~~~~

@@ -70,6 +70,8 @@ module khb_admission
   logic frame_cycle;
   logic take;
   logic reserve;
+  logic placeable;
+  logic [NUM_COLUMNS-1:0] entry_needless;
   column_record_t offered;
 
   always_comb begin
@@ -103,13 +105,15 @@ module khb_admission
   assign offered_open = trigger_offset < stamp_offset && stamp_offset <= write_offset;
 
   // A record waits for a prefetched entry only while some bank in service has a free one.
-  // Late records and records that no bank can place go through to be counted.
+  // Late records, records that no bank can place and records of a column that the previous
+  // cycle's counts refuse go through to be counted.
   assign any_free = |(bank_in_service & bank_has_free);
   assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
-  assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !offered_open);
+  assign placeable = offered_open && !entry_needless[offered.column];
+  assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !placeable);
   assign take = record_bus.valid && record_bus.ready;
-  assign reserve = take && offered_open && reservation_valid;
-  assign bank_grant = offered_open ? bank_choice : '0;
+  assign reserve = take && placeable && reservation_valid;
+  assign bank_grant = placeable ? bank_choice : '0;
 
   // late records need no slot
   logic index_read_request;
@@ -132,7 +136,7 @@ module khb_admission
 
   assign taken = '{
           open: offered_open,
-          reserved: offered_open && reservation_valid,
+          reserved: placeable && reservation_valid,
           bank: reservation_bank,
           entry: offered
       };
@@ -294,6 +298,18 @@ module khb_admission
       pool_capacity <= '0;
     end else begin
       pool_capacity <= USAGE_W'(POOL - int'(banks_out) * BANK_DEPTH);
+    end
+  end
+
+  // columns that a decision in this cycle refuses whatever the slot, for the next take
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_needless <= '0;
+    end else begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        entry_needless[column] <= usage[column] >= active_config.quota[column] ||
+            (pool_capacity == '0 && usage[column] >= USAGE_W'(RESERVE));
+      end
     end
   end
 

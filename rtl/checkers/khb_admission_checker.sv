@@ -17,6 +17,7 @@ module khb_admission_checker
     input logic record_ready,
     input logic frame_cycle,
     input logic offered_open,
+    input logic placeable,
     input logic any_free,
     input column_record_t offered,
     input logic reservation_valid,
@@ -176,9 +177,19 @@ module khb_admission_checker
     in_service_take   <= in_service_before;
   end
 
+  // records let through without a reservation are refused by the counts of the cycle before
+  logic placeable_read;
+  logic placeable_decide;
+
+  always_ff @(posedge clk) begin
+    placeable_read   <= placeable;
+    placeable_decide <= placeable_read;
+  end
+
   reserve_finds_an_entry :
   assert property (@(posedge clk) disable iff (!rst_n || state_lost)
-      decide_open && &bank_in_service && &in_service_before && &in_service_take && !slot_bad &&
+      decide_open && placeable_decide && &bank_in_service && &in_service_before &&
+      &in_service_take && !slot_bad &&
       count_ok && usage[decide_column] < active_config.quota[decide_column] &&
       int'(usage[decide_column]) < RESERVE |-> admit);
 
@@ -232,6 +243,10 @@ module khb_admission_checker
   late_record_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid && frame_cycle && !offered_open |-> record_ready);
+
+  refused_column_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && frame_cycle && !placeable |-> record_ready);
 
   no_wait_without_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -118,6 +118,7 @@ class AdmissionBench:
         self.expect_free = False
         self.counter_upsets = []
         self.state_uncorrectable = 0
+        self.never_wait = set()
 
     # stimulus helpers
 
@@ -307,6 +308,8 @@ class AdmissionBench:
 
         # admission cycles in which an offered record waits for a prefetched entry
         if offered and phase in ADMISSION_PHASES:
+            if self.signal("record_ready") and self.wait and offered[0] in self.never_wait:
+                raise AdmissionError(f"cycle {self.cycle}: column {offered[0]} waited {self.wait} admission cycles")
             self.wait = 0 if self.signal("record_ready") else self.wait + 1
             self.longest_wait = max(self.longest_wait, self.wait)
             if self.wait > WAIT_LIMIT:
@@ -1387,3 +1390,26 @@ async def shared_count_double_error(dut):
     await bench.finish()
     if int(usage_block.shared.value) != bench.model.shared():
         raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the returns, model {bench.model.shared()}")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def refused_records_never_wait(dut):
+    bench = AdmissionBench(dut, 51, latency=24)
+    await bench.start()
+    await bench.quarantine(0b0111)
+    bench.expect_free = True
+    off, full, busy = 2, 5, (9, 11, 13)
+
+    # one column at its reserve with no pool left, one turned off
+    await bench.stream(RESERVE, lambda index, time: full)
+    await bench.change_config(lambda: bench.set_quota(off, 0))
+
+    # their records are taken in the cycle they are offered, ahead of the prefetch
+    bench.never_wait = {off, full}
+    await full_rate(bench, 30, (busy[0], busy[1], off, busy[2], busy[0], full))
+    await bench.finish()
+    if bench.model.admitted[off] or bench.model.admitted[full] != RESERVE or not bench.model.refused[full]:
+        raise AdmissionError(f"admitted {bench.model.admitted[off]} and {bench.model.admitted[full]}")
+    if not all(bench.model.admitted[column] for column in busy) or bench.longest_wait == 0:
+        raise AdmissionError(f"busy columns admitted {[bench.model.admitted[c] for c in busy]}, "
+                             f"longest wait {bench.longest_wait}")

@@ -25,6 +25,7 @@ TESTS = [
     "readback_in_traffic",
     "banks_out_full_rate",
     "shared_count_double_error",
+    "refused_records_never_wait",
 ]
 
 
