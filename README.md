@@ -121,7 +121,7 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | coverage, layout | `make coverage` and `make pnr` do not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
-| usage counter upset | A double error in a usage counter is counted and the shared count is recounted to follow the stored value, but the column keeps the wrong usage until the next trusted audit pass (until reset in the lite build). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
+| usage counter upset | A double error in a usage counter is counted, and the recount makes the shared count follow the stored value. Until the next trusted audit pass reloads the column (until reset in the lite build), a stored value that is too high closes the pool for every column and one that is too low can admit beyond the pool and so deny another column its reserve. No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
 | prefetched link word | A double error in the link word of an entry that is already in a bank's prefetch quarantines the bank, although the word is never read again (design review S-5). |
 | walker pace | The data and link walkers of a bank share one scrub request, so their passes take about twice the plan's 1,200 and 1,700 cycles, and the expected number of two flips meeting in one word is 0.45 per 20,000-crossing run instead of about 0.25 (design review S-6). |
 | reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve. Admission cannot see the release before its usage return. The admission checker's `reserve_finds_an_entry` assertion would fail on such a record. |
