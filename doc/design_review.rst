@@ -269,10 +269,11 @@ known-issues list of the README.
        crossing can outrun the prefetch of the last bank.
      - minor
      - A record waits for a prefetched entry only while a bank in service has
-       a free entry, and at most 16 admission cycles. Late records never wait,
-       and with no free entry left every record is taken and refused. The
-       outcome for one to four banks out is specified, and the six records
-       are admitted over three crossings.
+       a free entry, and at most 16 admission cycles. Late records and records
+       that the counts of the previous cycle refuse never wait, and with no
+       free entry left every record is taken and refused. The outcome for one
+       to four banks out is specified, and the six records are admitted over
+       about three crossings.
      - ``dv/unit/admission::banks_out_full_rate`` and the admission checker's
        wait, prefetch and reserve assertions. The top-level test
        ``top_quarantine::last_bank_in_service`` (both builds) is not in the
