@@ -211,8 +211,8 @@ service, with one exception. When all 4,096 entries are held, the usage that a
 release returns can reach a decision before the release has spliced the lists
 onto the free lists. A record taken in that gap, at most three cycles, finds
 no free entry and is refused by condition 4 although the returned usage puts
-its column below the reserve. The shared count is trusted except while it is recounted after an
-upset, as described under Counter upsets.
+its column below the reserve. The shared count is trusted except while it is
+recounted after an upset, as described under Counter upsets.
 
 An admitted record is placed at the head of its crossing's list in one of the
 banks. Records of one crossing spread over the banks in round robin.
