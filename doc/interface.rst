@@ -245,17 +245,19 @@ of these holds:
 #. A bank in service has an unreserved prefetched entry.
 #. No bank in service has a free entry.
 
-Otherwise the record waits. A record taken by the third condition, and not by
-the first two, reserves one prefetched entry, in the bank that comes next in
-round robin among the banks in service with an unreserved prefetched entry.
+Otherwise the record waits. A record for an open crossing that is taken while
+a bank in service has an unreserved prefetched entry reserves one of them, in
+the bank that comes next in round robin among those banks. This holds for a
+record taken by the second condition as well.
 One round-robin pointer serves every crossing. It starts at bank 0 after
 reset, moves past the chosen bank at every reservation whatever the decision,
 and a bank that returns to service joins it in place. A reservation ends with
 the record's append or refusal three cycles after the take, and the entry can
 be reserved again from the next cycle. Only a record that reserved an entry
-can be admitted (condition 4 of the decision), so a record taken by the second
-or the fourth condition is refused unless it is late, even when usage returned
-before its decision would have admitted it. A record whose bank leaves service
+can be admitted (condition 4 of the decision). A record taken by the fourth
+condition is therefore refused unless it is late, and so is a record taken by
+the second condition with no unreserved entry, even when usage returned before
+its decision would have admitted it. A record whose bank leaves service
 before its decision is refused, and only a record decided while its bank was
 in service is appended to a bank that is quarantined afterwards.
 

@@ -106,14 +106,15 @@ module khb_admission
 
   // A record waits for a prefetched entry only while some bank in service has a free one.
   // Late records, records that no bank can place and records of a column that the previous
-  // cycle's counts refuse go through to be counted.
+  // cycle's counts refuse go through to be counted. The last still reserve an entry when one
+  // is there, so a usage return before their decision admits them as before.
   assign any_free = |(bank_in_service & bank_has_free);
   assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
   assign placeable = offered_open && !entry_needless[offered.column];
   assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !placeable);
   assign take = record_bus.valid && record_bus.ready;
-  assign reserve = take && placeable && reservation_valid;
-  assign bank_grant = placeable ? bank_choice : '0;
+  assign reserve = take && offered_open && reservation_valid;
+  assign bank_grant = offered_open ? bank_choice : '0;
 
   // late records need no slot
   logic index_read_request;
@@ -136,7 +137,7 @@ module khb_admission
 
   assign taken = '{
           open: offered_open,
-          reserved: placeable && reservation_valid,
+          reserved: offered_open && reservation_valid,
           bank: reservation_bank,
           entry: offered
       };
