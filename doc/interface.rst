@@ -263,9 +263,13 @@ in service is appended to a bank that is quarantined afterwards.
 
 A bank refills its prefetch when its link port is free of appends, splices and
 the crossing reader's reads, which come at most once in three cycles on one
-bank, so a record never waits more than 16 admission-phase cycles. The cycles
-in which a waiting record is taken depend on this port traffic and are not
-specified further. ``column_credit`` shows every take. A bank takes about two
+bank, so admission never lets more than 16 consecutive admission-phase cycles
+pass without a take while a record is offered. The bound holds for admission
+as a whole. A column whose record is passed by other columns can wait longer.
+The cycles in which a waiting record is taken depend on this port traffic and
+are not specified further, and neither is the bank of a record whenever a
+bank in service has no unreserved prefetched entry at the take.
+``column_credit`` shows every take. A bank takes about two
 appends per crossing when it is the only bank with a prefetched entry, because
 it refills its prefetch only after the appends that emptied it. With every
 column backlogged, admission takes about two records per crossing for every
@@ -715,7 +719,7 @@ Bank reads never write back, so a word with a single error is counted again on
 every read until an append, a splice, the relink sweep or a scrub write-back
 rewrites it. A free-list pop reads the link word of the free entry, so a double
 error in a free entry also quarantines its bank. A quarantine takes effect in
-the cycle after its cause. An append reserved before that is still written.
+the cycle after its cause. An append decided before that is still written.
 
 A read-modify-write of a protected word never re-encodes a word that decoded
 as uncorrectable. The stored bits are kept and the error action of that word is
