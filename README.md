@@ -125,6 +125,7 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | prefetched link word | A double error in the link word of an entry that is already in a bank's prefetch quarantines the bank, although the word is never read again (design review S-5). |
 | walker pace | The data and link walkers of a bank share one scrub request, so their passes take about twice the plan's 1,200 and 1,700 cycles, and the expected number of two flips meeting in one word is 0.45 per 20,000-crossing run instead of about 0.25 (design review S-6). |
 | reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve. Admission cannot see the release before its usage return. The admission checker's `reserve_finds_an_entry` assertion would fail on such a record. |
+| refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles. Only records of a column at its quota, or at its reserve with no pool left, are let through without waiting. |
 | admission pace with banks out | A bank refills its two-entry prefetch only after the appends that emptied it, so with every column backlogged admission takes about two records per crossing for each bank in service (2.02 with one bank, 4.00 with two, measured by `dv/unit/admission::banks_out_full_rate`). The other records wait in the column FIFOs. |
 | quarantine test stimulus | `top_quarantine::quarantine_rebuild` picks the list to break by reading the index list word in the design, and takes the number of records lost behind the break from its count. The model itself only requires that the lost records are a subset with their columns flagged. |
 | model of unused slots | The model still places a double error in an index slot that holds no crossing in the next crossing that uses the slot, although the walker rewrites such a slot as zeros. `top_upsets::idle_slot_double_error` deposits far enough ahead for the walker to come first and opens only the UNCORRECTABLE[8] range in the model itself. |
