@@ -17,6 +17,7 @@ module khb_admission_checker
     input logic record_ready,
     input logic frame_cycle,
     input logic offered_open,
+    input logic placeable,
     input logic any_free,
     input column_record_t offered,
     input logic reservation_valid,
@@ -31,6 +32,7 @@ module khb_admission_checker
     input logic [NUM_BANKS-1:0] append_valid,
     input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     input logic state_uncorrectable,
+    input logic [NUM_COLUMNS-1:0] usage_uncorrectable_first,
     input logic shared_trusted,
     input logic recount_active,
     input logic recount_last,
@@ -62,16 +64,20 @@ module khb_admission_checker
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
 
-  // counters cannot be checked once a coded word was lost
+  // Usage cannot be checked once a usage codeword was lost. The shared count is recounted, so
+  // an upset of its own word leaves every check below in force.
   logic state_lost;
+  logic state_lost_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_lost <= 1'b0;
-    end else if (state_uncorrectable) begin
-      state_lost <= 1'b1;
+      state_lost_before <= 1'b0;
+    end else if (state_lost) begin
+      state_lost_before <= 1'b1;
     end
   end
+
+  assign state_lost = state_lost_before || usage_uncorrectable_first != '0;
 
   // A reload value stands for the column before the admission decided in the previous cycle,
   // so the model adds that admission back.
@@ -138,7 +144,7 @@ module khb_admission_checker
       int'(audit_shared) == shared_sum);
 
   shared_exact_after_recount :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || state_uncorrectable) $past(
       recount_last
   ) |-> int'(audit_shared) == shared_sum);
 
@@ -171,9 +177,19 @@ module khb_admission_checker
     in_service_take   <= in_service_before;
   end
 
+  // records let through without a reservation are refused by the counts of the cycle before
+  logic placeable_read;
+  logic placeable_decide;
+
+  always_ff @(posedge clk) begin
+    placeable_read   <= placeable;
+    placeable_decide <= placeable_read;
+  end
+
   reserve_finds_an_entry :
   assert property (@(posedge clk) disable iff (!rst_n || state_lost)
-      decide_open && &bank_in_service && &in_service_before && &in_service_take && !slot_bad &&
+      decide_open && placeable_decide && &bank_in_service && &in_service_before &&
+      &in_service_take && !slot_bad &&
       count_ok && usage[decide_column] < active_config.quota[decide_column] &&
       int'(usage[decide_column]) < RESERVE |-> admit);
 
@@ -227,6 +243,10 @@ module khb_admission_checker
   late_record_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid && frame_cycle && !offered_open |-> record_ready);
+
+  refused_column_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && frame_cycle && !placeable |-> record_ready);
 
   no_wait_without_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -283,6 +303,7 @@ bind khb_admission khb_admission_checker u_checker (
     .*,
     .record_valid(record_bus.valid),
     .record_ready(record_bus.ready),
+    .usage_uncorrectable_first(u_usage.counter_uncorrectable_first[NUM_COLUMNS-1:0]),
     .recount_active(u_usage.recount_active),
     .recount_last(u_usage.recount_last),
     .decide_slot(stage2.entry.record.stamp),

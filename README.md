@@ -133,9 +133,11 @@ low for at least 1,024 cycles after reset, so M35 survived `top_smoke::smoke`. I
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
-| usage counter upset | A double error in a usage counter is counted and the shared count is recounted to follow the stored value, but the column keeps the wrong usage until the next trusted audit pass (until reset in the lite build). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
+| usage counter upset | A double error in a usage counter is counted, and the recount makes the shared count follow the stored value. Until the next trusted audit pass reloads the column (until reset in the lite build), a stored value that is too high closes the pool for every column and one that is too low can admit beyond the pool and so deny another column its reserve. No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
 | prefetched link word | A double error in the link word of an entry that is already in a bank's prefetch quarantines the bank, although the word is never read again (design review S-5). |
 | walker pace | The data and link walkers of a bank share one scrub request, so their passes take about twice the plan's 1,200 and 1,700 cycles, and the expected number of two flips meeting in one word is 0.45 per 20,000-crossing run instead of about 0.25 (design review S-6). |
+| reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve. Admission cannot see the release before its usage return. The admission checker's `reserve_finds_an_entry` assertion would fail on such a record. |
+| refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles. Only records of a column at its quota, or at its reserve with no pool left, are let through without waiting. |
 | admission pace with banks out | A bank refills its two-entry prefetch only after the appends that emptied it, so with every column backlogged admission takes about two records per crossing for each bank in service (2.02 with one bank, 4.00 with two, measured by `dv/unit/admission::banks_out_full_rate`). The other records wait in the column FIFOs. |
 | mutant M19 | Waived as equivalent by reasoning, not proved by eqy: the reset value of the bank's `head_pending` is never observed because every reset starts the relink sweep (`dv/mutants/waived.tsv`). |
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
