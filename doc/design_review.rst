@@ -250,10 +250,9 @@ known-issues list of the README.
        above the reserve are refused. The recount needs no audit pass, so it
        is exact within 17 cycles and works the same without the scrubber.
      - ``dv/unit/admission::shared_count_double_error`` and the admission
-       checker's shared-count and recount assertions. The top-level tests
+       checker's shared-count and recount assertions, and the top-level tests
        ``top_quarantine::shared_count_double_error`` (default build) and
-       ``top_quarantine::shared_count_double_error_lite`` are not in the
-       suite yet.
+       ``top_quarantine::shared_count_double_error_lite`` (lite build)
    * - S-5
      - A double error in the link word of an entry already in the prefetch
        quarantines the bank, although the word is never read again.
@@ -289,6 +288,94 @@ known-issues list of the README.
        to four banks out is specified, and the six records are admitted over
        about three crossings.
      - ``dv/unit/admission::banks_out_full_rate`` and the admission checker's
-       wait, prefetch and reserve assertions. The top-level test
-       ``top_quarantine::last_bank_in_service`` (both builds) is not in the
-       suite yet.
+       wait, prefetch and reserve assertions, and the top-level test
+       ``top_quarantine::last_bank_in_service`` (both builds)
+
+Review of the admission and bank changes
+----------------------------------------
+
+The new admission rules (shared-count recount, banks out of service, the wait
+for a prefetched entry) and the bank rules (prefetched link words, separate
+walker ports) were reviewed from the specification alone in the same way. Most
+findings were ambiguities, and the specification now states the answer: a
+reserved prefetched entry counts as a free entry (R3-2), the counter
+codewords are decoded in every cycle and a single error is written back and
+counted once (R3-6), the cycles a record waits and the bank it is given are
+left free and visible on ``column_credit`` (R3-8, R3-17), a bank serves at
+most one read in three cycles (R3-9), the column arbiter chooses again in
+every cycle (R3-10), an append takes the oldest prefetched entry and a
+reservation names no entry (R3-11), one global bank pointer starts at bank 0
+(R3-12), a rebuilt bank starts with entries 0 and 1 prefetched (R3-13), and
+the waiting bound holds for admission as a whole (R3-16). The pass times and
+the expected number of meetings were recomputed (R3-14). The rows below are
+the faults. The rows with no fix are open and stand in the known-issues list
+of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R3-1
+     - Every entry is held and a column holds exactly its reserve. Its record
+       is taken in the cycles between the usage return of a released
+       crossing and the splice of that crossing's lists, finds no free entry
+       and is refused, although its decision sees the column below its
+       reserve.
+     - serious
+     - None yet. Counting the entries of released lists that wait for their
+       splice as free entries needs a signal from release to admission, or
+       the usage return must follow the splice. The specification states the
+       gap as an exception.
+     - None. The admission checker's ``reserve_finds_an_entry`` assertion
+       would fail on such a record.
+   * - R3-3
+     - A bank is quarantined between the take and the decision of a record
+       that reserved its entry. Admission refuses the record while the Errors
+       text said that the append is still written.
+     - minor
+     - An append decided before the quarantine is written, and a record
+       decided after it is refused. The Errors text now says so.
+     - None
+   * - R3-4
+     - A double error in one usage counter is copied into the shared count by
+       the recount. A stored value too high closes the pool for every column,
+       and one too low can admit above the pool and deny another column its
+       reserve, until the audit reloads the column (until reset in the lite
+       build).
+     - serious
+     - None yet. Triplicated usage counters and shared count, like the
+       pointers, would outvote one upset copy. The specification states the
+       effect.
+     - None. No test deposits a double error in a usage counter.
+   * - R3-5
+     - A recount reads a column before an audit reload of the same column and
+       writes its sum after it, so the shared count keeps the difference.
+     - serious
+     - The recount merges an audit reload like an admission or a usage
+       return.
+     - None places a reload inside a recount. The admission checker's
+       shared-count assertion runs in every top-level case.
+   * - R3-7
+     - A record that its decision will refuse by the pool or threshold test,
+       the crossing's count cap or a recount waits for a prefetched entry.
+       A record of another column behind it is taken after its crossing has
+       closed and is refused as late, with no truncation bit.
+     - minor
+     - Partly. A column at its quota, or at its reserve with no pool left,
+       is taken without waiting. The other cases still wait.
+     - ``dv/unit/admission::refused_records_never_wait`` for the cases that
+       no longer wait
+   * - R3-15
+     - A record taken without waiting because the counts of the previous
+       cycle refuse it is refused when no entry is unreserved, although a
+       usage return or a quota change in force at its decision would admit
+       it.
+     - minor
+     - None yet. The take rule would have to use the quota of the decision
+       and wait for a return issued in the take cycle or the next.
+     - None
