@@ -153,6 +153,7 @@ SHARED_READ_LAG = (0, 1)
 PREFETCH_DEPTH = 2
 PREFETCH_SETTLE = PHASES
 UPSET_COUNTERS = 11
+FREE_LIST_REGISTERS = ("free_head", "free_tail", "free_count")
 
 ID_VALUE = 0x4B484201
 
@@ -522,6 +523,7 @@ class KhbModel:
         self.quarantined = 0
         self.quarantine_may = 0
         self.quarantine_window = {}
+        self.quarantine_dues = {}
         self.list_causes = []
         self.repairs = []
         self.passes_monitored = False
@@ -1259,6 +1261,9 @@ class KhbModel:
         if self.quarantined & bit:
             return []
         first = cycle if since is None else min(as_cycle(since), cycle)
+        due = self.quarantine_dues.pop(bank, None)
+        if due is not None and first > due:
+            self._error(cycle, f"bank {bank} quarantined after cycle {first}, due by {Time.at(due)}")
         self.quarantined |= bit
         self.quarantine_window[bank] = (first, cycle)
         self.service_changes[bank].append((cycle + 1 if since is None else first, cycle, True))
@@ -1342,7 +1347,7 @@ class KhbModel:
         return relaxed
 
     def upset(self, time, memory: str, index: int, flipped_bits, slot: int | None = None,
-              miscorrected: bool = False) -> None:
+              miscorrected: bool = False, undetected: bool = False) -> None:
         """The testbench flipped ``flipped_bits`` of one word at the end of ``time``.
 
         ``memory`` is ``data<b>``, ``link<b>``, ``list<b>``, ``count``,
@@ -1370,6 +1375,15 @@ class KhbModel:
         * ``event_buffer``: record words may be flagged.
         * ``trigger_queue``: the tag and crossing of later headers and
           summaries are not checked (a double error shows the raw fields).
+        * ``free_head<b>``, ``free_tail<b>`` or ``free_count<b>``: the bank
+          is quarantined in the cycle after the register is first read, one
+          or two cycles after the deposit, and UNCORRECTABLE[11] counts once.
+
+        With ``undetected`` the flipped bits leave a valid codeword of other
+        data, which no decoder sees.  Only ``free_count<b>`` is supported.
+        With the scrubber the accounting audit must then quarantine the bank
+        by ``quarantine_due``, two walker passes later as for the usage
+        reload, and no counter moves.  Without it the bank stays in service.
 
         An index slot is taken to belong to the next crossing after the
         trigger pointer that uses it, so a deposit into a slot whose older
@@ -1391,6 +1405,9 @@ class KhbModel:
             self.counters[ADDRESS_POINTER_DISAGREEMENTS].add(cycle, cycle + COUNTER_LAG)
             return
         sources["shared"] = UPSET_COUNTERS
+        if name in FREE_LIST_REGISTERS:
+            self._free_list_upset(cycle, name, bank, double, undetected)
+            return
         source = sources[name]
         if miscorrected:
             self.counters[ADDRESS_CORRECTED + 4 * source].add(cycle, INFINITY, 0, COUNTER_MAX)
@@ -1445,6 +1462,27 @@ class KhbModel:
         early = first[0] - USAGE_DEPTH[0]
         for take in self._relax_takes(early, cycle, lambda take: take.above_reserve, "shared count recounted"):
             self.relaxed_takes.append(take)
+
+    def _free_list_upset(self, cycle: int, name: str, bank: int, double: bool, undetected: bool) -> None:
+        if undetected:
+            if name != "free_count":
+                raise ValueError(f"an undetected upset of {name} is not modelled")
+            if self.scrubber:
+                self.quarantine_may |= 1 << bank
+                self.quarantine_dues[bank] = cycle + self._audit_limit(cycle)
+            return
+
+        # the bank decodes its registers in every cycle, like the counters of admission
+        first = (cycle + SHARED_READ_LAG[0], cycle + SHARED_READ_LAG[1])
+        address = ADDRESS_UNCORRECTABLE if double else ADDRESS_CORRECTED
+        self.counters[address + 4 * UPSET_COUNTERS].add(first[0], first[1] + COUNTER_LAG)
+        if double:
+            self.quarantine_may |= 1 << bank
+            self.quarantine_dues.setdefault(bank, first[1] + 1 + LEAVE_REACH)
+
+    def quarantine_due(self, bank: int):
+        """Cycle by which STATUS must show ``bank`` quarantined, or None when nothing forces it."""
+        return self.quarantine_dues.get(bank)
 
     def _prefetched(self, cycle: int, bank: int, entry: int) -> bool:
         """Entry is surely in the prefetch of ``bank``: the relink sweep after reset put entries 0 and 1 there
@@ -2045,7 +2083,8 @@ class KhbModel:
                 else:
                     allowed = (bit,)
             elif self.quarantine_may >> bank & 1:
-                allowed = (0, bit)
+                due = self.quarantine_dues.get(bank)
+                allowed = (bit,) if due is not None and cycle > due else (0, bit)
             else:
                 allowed = (0,)
             choices = {value | extra for value in choices for extra in allowed}
@@ -2084,6 +2123,9 @@ class KhbModel:
             if closed is not None and closed + 4 <= cycle // PHASES:
                 self._error(cycle, f"event of tag {event.trigger.tag} (crossing "
                             f"{event.trigger.crossing & CROSSING_MASK}) never completed")
+        for bank, due in self.quarantine_dues.items():
+            if due < cycle:
+                self._error(cycle, f"bank {bank} not quarantined by {Time.at(due)}")
         for address, _, _ in self.readbacks:
             self._error(cycle, f"readback of {address:#05x} never sent")
         if self.reports:

@@ -1187,3 +1187,63 @@ def test_miscorrected_list_word_counts_corrected_and_may_quarantine():
     assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 8, Time(12, 0)) == Range(0, 0)
     assert model.bank_quarantined(Time(12, 0), 2, since=Time(11, 0)) == []
     assert model.errors == []
+
+
+# free-list registers of a bank
+
+def test_free_list_register_double_error_quarantines_at_once():
+    # deposit at the end of cycle 83, first read in 83 or 84, quarantined by cycle 87 at the latest
+    model = fresh(latency=20)
+    model.upset(Time(10, 3), "free_head2", 0, [13, 14])
+    assert model.quarantine_due(2) == 87
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(10, 3)) == Range(0, 1)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(11, 5)) == Range(1, 1)
+    assert model.counter(ADDRESS_CORRECTED + 4 * 11, Time(11, 5)) == Range(0, 0)
+    assert model.apb_read(86, ADDRESS_STATUS) == frozenset({0x01, 0x41})
+    assert model.apb_read(88, ADDRESS_STATUS) == frozenset({0x41})
+    assert model.bank_quarantined(Time(11, 0), 2, since=Time(10, 4)) == []
+    assert model.quarantine_due(2) is None
+    assert model.errors == []
+
+
+def test_late_free_list_quarantine_is_reported():
+    model = fresh(latency=20)
+    model.upset(Time(10, 3), "free_count1", 0, [0, 1])
+    model.bank_quarantined(Time(12, 0), 1, since=Time(11, 0))
+    assert len(model.errors) == 1 and "due by" in model.errors[0]
+
+
+def test_undetected_free_count_needs_the_audit():
+    # interval 0: two passes of 512 steps at one step per crossing, 8,192 cycles after the deposit in cycle 80
+    model = KhbModel(scrubber=True)
+    model.ready(Time(0, 0))
+    model.upset(Time(10, 0), "free_count3", 0, [3, 11, 12, 13], undetected=True)
+    assert model.quarantine_due(3) == 80 + 8192
+    model.bank_quarantined(Time(100, 0), 3, since=Time(99, 0))
+    for address in (ADDRESS_CORRECTED, ADDRESS_UNCORRECTABLE):
+        assert model.counter(address + 4 * 11, Time(101, 0)) == Range(0, 0)
+    assert model.errors == []
+
+
+def test_undetected_free_count_shows_in_status_by_its_due():
+    model = KhbModel(scrubber=True)
+    model.ready(Time(0, 0))
+    model.upset(Time(10, 0), "free_count3", 0, [3, 11, 12, 13], undetected=True)
+    assert model.apb_read(8272, ADDRESS_STATUS) == frozenset({0x01, 0x81})
+    assert model.apb_read(8273, ADDRESS_STATUS) == frozenset({0x81})
+
+
+def test_undetected_free_count_missed_by_the_audit_is_reported():
+    model = KhbModel(scrubber=True)
+    model.ready(Time(0, 0))
+    model.upset(Time(10, 0), "free_count3", 0, [3, 11, 12, 13], undetected=True)
+    errors = model.finish(Time(1100, 0))
+    assert len(errors) == 1 and "not quarantined" in errors[0]
+
+
+def test_undetected_free_count_without_scrubber_quarantines_nothing():
+    model = fresh(latency=20)
+    model.upset(Time(10, 0), "free_count3", 0, [3, 11, 12, 13], undetected=True)
+    assert model.quarantine_due(3) is None
+    model.bank_quarantined(Time(20, 0), 3, since=Time(19, 0))
+    assert len(model.errors) == 1 and "no uncorrectable word" in model.errors[0]

@@ -361,10 +361,11 @@ class Environment:
     def _model_word(self, time, channel, data):
         self._collect(self.model.output_word(time, channel, data))
 
-    def upset(self, memory, index, bits, source, slot=None, miscorrected=False):
+    def upset(self, memory, index, bits, source, slot=None, miscorrected=False, undetected=False):
         def tell(time):
             if hasattr(self.model, "upset"):
-                self.model.upset(time, memory, index, bits, slot=slot, miscorrected=miscorrected)
+                self.model.upset(time, memory, index, bits, slot=slot, miscorrected=miscorrected,
+                                 undetected=undetected)
             else:
                 self.model.upset_deposited(time, source, len(bits) > 1)
 

@@ -13,9 +13,14 @@ def memory_handle(dut, memory, index):
         return dut.u_matcher.u_event_ram.memory[index]
     if memory == "shared":
         return dut.u_admission.u_usage.u_shared.stored
+    for register in FREE_LIST_REGISTERS:
+        if memory.startswith(register):
+            free_list = dut.g_bank[int(memory[len(register):])].u_bank.u_free_list
+            return getattr(free_list, f"u_{register}").stored
     raise ValueError(memory)
 
 
+FREE_LIST_REGISTERS = ("free_head", "free_tail", "free_count")
 UPSET_DATA0 = 0
 UPSET_LINK0 = 4
 UPSET_INDEX = 8
@@ -32,7 +37,7 @@ def upset_source(memory):
         return UPSET_INDEX
     if memory == "event_buffer":
         return UPSET_EVENT_BUFFER
-    if memory == "shared":
+    if memory == "shared" or memory.startswith(FREE_LIST_REGISTERS):
         return UPSET_COUNTERS
     raise ValueError(memory)
 
@@ -179,7 +184,7 @@ class Hsiao:
 
 # protected memories, with data width and depth
 MEMORY_SHAPES = {"data": (40, 1024), "link": (14, 1024), "list": (30, 512), "count": (96, 512), "drop": (16, 512),
-                 "shared": (13, 1)}
+                 "shared": (13, 1), "free_head": (10, 1), "free_tail": (10, 1), "free_count": (11, 1)}
 NUM_BANKS = 4
 LIST_FIELD_W = 10
 LINK_COLUMN_W = 4

@@ -72,6 +72,8 @@ CASES = [
     ("top_quarantine", "last_bank_in_service"),
     ("top_quarantine", "release_list_double_error"),
     ("top_quarantine", "audit_miscorrected_list_count"),
+    ("top_quarantine", "free_list_register_double_error"),
+    ("top_quarantine", "audit_free_count_difference"),
     ("top_upsets", "prefetched_link_double_error"),
     # pointer copies
     ("top_pointers", "pointer_copies"),
@@ -85,6 +87,7 @@ ONLY = {
     "reset_during_rebuild": (("default",), "the lite build has no scrubber, so no rebuild runs"),
     "audit_miscorrected_list_count": (("default",), "the lite build has no scrubber, so no audit runs"),
     "audit_repairs_usage": (("default",), "the lite build has no scrubber, so no audit runs"),
+    "audit_free_count_difference": (("default",), "the lite build has no scrubber, so no audit runs"),
     "quarantine_until_reset": (("lite",), "with the scrubber a quarantined bank is rebuilt"),
     "idle_slot_double_error": (("default",), "the lite build has no index walker to clear a slot that holds no crossing"),
     "upset_target": (("default",), "the target needs the scrubber and the pointer copies of the default build"),

@@ -16,7 +16,7 @@ from scenario import (
     trigger_crossing,
 )
 from traffic import Traffic, random_payload, uniform_rates
-from upsets import DOUBLE, SINGLE, Upsets, code_of, flip, memory_handle, upset_source
+from upsets import CLEAN, DOUBLE, SINGLE, UPSET_COUNTERS, Upsets, code_of, flip, memory_handle, upset_source
 from words import NUM_COLUMNS, NUM_SLOTS, PHASES
 
 NUM_BANKS = 4
@@ -770,5 +770,147 @@ async def audit_miscorrected_list_count(dut):
     await wait_restored(env, 1 << bank, AUDIT_LATENCY)
     _, restored, window = env.restores[-1]
     report(env, f"bank {bank} back in service in cycle {restored}, allowed {window[0]} to {window[1]}")
+    await env.drain(8000)
+    await env.finish()
+
+
+# free-list registers of a bank
+
+FREE_LATENCY = 20
+COUNTER_ADDRESSES = (ADDRESS_CORRECTED + 4 * UPSET_COUNTERS, ADDRESS_UNCORRECTABLE + 4 * UPSET_COUNTERS)
+# entries taken off the free count by the undetected upset
+FREE_COUNT_SHORTFALL = 8
+# deposit this far into a pass, so that the audit at its end already sees it
+PASS_MARGIN = 64
+# pass counter to quarantine: last slot presented, four cycles of wait, the check and a cycle for release clears
+AUDIT_SLACK = 2 * PHASES
+
+
+async def free_list_start(dut, name):
+    env = await started(dut, name, 40000, latency=FREE_LATENCY, window=1, scrub_interval=0)
+    cocotb.start_soon(env.poll_status(1))
+    background = Traffic(env, BACKGROUND)
+    background.start()
+    await env.bench.wait_crossings(4)
+    return env, background
+
+
+async def counter_changes(env, before):
+    await env.bench.cycles(16)
+    after = await read_counters(env, COUNTER_ADDRESSES)
+    return [after[address] - before[address] for address in COUNTER_ADDRESSES]
+
+
+async def trigger_while_out(env):
+    later = env.crossings_since_reset(env.bench.cycle) + 2
+    await trigger_crossing(env, later, phase=3)
+
+
+async def back_in_service(env, bank):
+    await wait_restored(env, 1 << bank, FREE_LATENCY)
+    _, cycle, window = env.restores[-1]
+    report(env, f"bank {bank} back in service in cycle {cycle}, allowed {window[0]} to {window[1]}")
+
+
+@cocotb.test()
+async def free_list_register_double_error(dut):
+    env, background = await free_list_start(dut, "free_list_register_double_error")
+    bench = env.bench
+    upsets = Upsets(env)
+    bank = env.random.randrange(NUM_BANKS)
+    memory = f"free_head{bank}"
+    before = await read_counters(env, COUNTER_ADDRESSES)
+
+    # the check bits only, so the head entry stays right while the bank leaves service
+    upsets.double_in_check(memory, 0)
+    await bench.cycles(1)
+    deposit_cycle = env.now()
+    await wait_quarantined(env, 1 << bank, 4 * PHASES)
+    first, last = env.model.quarantine_window[bank]
+    corrected, uncorrectable = await counter_changes(env, before)
+    report(env, f"double error in the free-list head of bank {bank} in cycle {deposit_cycle}, quarantine seen "
+                f"between cycles {first} and {last}, CORRECTED[11] counted {corrected}, UNCORRECTABLE[11] "
+                f"counted {uncorrectable}")
+    bench.check(uncorrectable == 1, f"UNCORRECTABLE[11] counted {uncorrectable}")
+    bench.check(corrected == 0, f"CORRECTED[11] counted {corrected}")
+    await trigger_while_out(env)
+
+    if env.model.scrubber:
+        await back_in_service(env, bank)
+    else:
+        # without the scrubber the bank stays out until reset
+        await bench.wait_crossings(FREE_LATENCY + 8 + REBUILD_LIMIT // PHASES)
+        status = (await env.read(ADDRESS_STATUS)).read_data
+        bench.check(status >> (4 + bank) & 1, f"STATUS {status:#x}: bank {bank} left quarantine")
+        background.stop()
+        await env.drain(8000)
+        await env.check_counters()
+        bench.reset(4)
+        await bench.wait_until(lambda: bench.in_reset, 4, "reset")
+        await bench.wait_ready(4000)
+        status = (await env.read(ADDRESS_STATUS)).read_data
+        bench.check(status >> 4 & 0xF == 0, f"STATUS {status:#x} after reset")
+        report(env, f"bank {bank} out until the reset, STATUS {status:#x} once ready")
+    background.stop()
+    await env.drain(8000)
+    await env.finish()
+
+
+@cocotb.test()
+async def audit_free_count_difference(dut):
+    env, background = await free_list_start(dut, "audit_free_count_difference")
+    bench = env.bench
+    bank = env.random.randrange(NUM_BANKS)
+    memory = f"free_count{bank}"
+    code = code_of(memory)
+    pass_ends = []
+    env.passes.listeners.append(lambda cycle: pass_ends.append(env.now(cycle)))
+    before = await read_counters(env, COUNTER_ADDRESSES)
+
+    ends = len(pass_ends)
+    await bench.wait_until(lambda: len(pass_ends) > ends, 2 * NUM_SLOTS * PHASES, "end of an index walker pass")
+    await bench.cycles(PASS_MARGIN)
+    deposits = []
+
+    # a valid codeword of a smaller count, as a multi-bit upset can leave it, which no decoder sees
+    def deposit():
+        handle = memory_handle(env.dut, memory, 0)
+        value = int(handle.value)
+        status, count, _ = code.decode(value)
+        if status != CLEAN:
+            bench.fail(f"free count of bank {bank} holds {value:#x}, which does not decode clean")
+        wrong = code.encode(count - FREE_COUNT_SHORTFALL)
+        bits = tuple(bit for bit in range(code.width) if (value ^ wrong) >> bit & 1)
+        handle.value = wrong
+        env.upset(memory, 0, bits, UPSET_COUNTERS, undetected=True)
+        deposits.append((env.now(), bits, count))
+
+    bench.actions.append(deposit)
+    await bench.cycles(1)
+    cycle, bits, count = deposits[0]
+    due = env.model.quarantine_due(bank)
+    bench.check(due is not None, "the model expects no quarantine for the free count")
+    await wait_quarantined(env, 1 << bank, due - env.now() + 2 * PHASES)
+
+    # the check at the end of the pass in progress finds it
+    first, last = env.model.quarantine_window[bank]
+    end = next((end for end in pass_ends if end > cycle), None)
+    corrected, uncorrectable = await counter_changes(env, before)
+    report(env, f"free count {count} of bank {bank} made {count - FREE_COUNT_SHORTFALL} by bits {bits} in cycle "
+                f"{cycle}, pass ended in cycle {end}, quarantine seen between cycles {first} and {last}, "
+                f"CORRECTED[11] counted {corrected}, UNCORRECTABLE[11] counted {uncorrectable}")
+    bench.check(end is not None and first <= end + AUDIT_SLACK and last >= end,
+                f"quarantine between cycles {first} and {last}, the pass ended in cycle {end}")
+    bench.check(corrected == 0 and uncorrectable == 0, "an undetected upset moved CORRECTED[11] or UNCORRECTABLE[11]")
+    await trigger_while_out(env)
+    await back_in_service(env, bank)
+
+    # the sweep set the free count again, so the next two audits find no difference
+    ends = len(pass_ends)
+    await bench.wait_until(lambda: len(pass_ends) >= ends + 2, 4 * NUM_SLOTS * PHASES, "two more passes")
+    await bench.cycles(AUDIT_SLACK + PHASES)
+    status = (await env.read(ADDRESS_STATUS)).read_data
+    bench.check(not status >> (4 + bank) & 1, f"STATUS {status:#x}: bank {bank} quarantined again after its rebuild")
+    background.stop()
     await env.drain(8000)
     await env.finish()
