@@ -102,6 +102,9 @@ KNOWN = {
     ("default", "audit_miscorrected_list_count"): "a three-bit upset of a list word that decodes as a single error "
     "reads back a value that was never written, so the bound index checker's list_matches_writes assertion stops "
     "the simulation at the first read of the word, before the audit can find the free-count difference",
+    ("default", "audit_free_count_difference"): "a valid codeword of a smaller free count breaks the bound bank "
+    "checker's entries_conserved assertion in the cycle after the deposit, which stops the simulation before the "
+    "audit can find the free-count difference",
 }
 
 BUILD_ARGS = [

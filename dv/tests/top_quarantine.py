@@ -888,6 +888,9 @@ async def audit_free_count_difference(dut):
     bench.actions.append(deposit)
     await bench.cycles(1)
     cycle, bits, count = deposits[0]
+
+    # a register read brings the model up to the deposit
+    await env.read(ADDRESS_ID)
     due = env.model.quarantine_due(bank)
     bench.check(due is not None, "the model expects no quarantine for the free count")
     await wait_quarantined(env, 1 << bank, due - env.now() + 2 * PHASES)
