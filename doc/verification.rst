@@ -164,12 +164,12 @@ states use every code of the 2-bit state. The default arm of the audit state
 machine is taken only from one of the three unused codes of its state, which no
 test can put there. The coded register case is exercised by the common unit
 testbench, whose build does not take the coverage switch, and the top-level
-tests have no access path into the coded registers.
+tests of that run had no access path into the coded registers.
 
-Of the 35 cover points, 27 were hit in that run. Six of the other eight have
-since been hit by new top-level cases in both builds, each counted once in
-its own instrumented run (``KHB_COVERAGE=1``). ``make coverage`` has not been
-run again with them.
+Of the 35 cover points, 27 were hit in that run. Seven of the other eight have
+since been hit by new top-level cases, each counted once in its own
+instrumented run (``KHB_COVERAGE=1``). ``make coverage`` has not been run
+again with them.
 
 .. list-table::
    :header-rows: 1
@@ -192,8 +192,13 @@ run again with them.
        crossing that no trigger covers is broken after the crossing closes and
        before its release, with the index walker slowed to one step in 255
        cycles.
+   * - ``quarantine_free_list_register``
+     - ``top_quarantine::free_list_register_double_error`` in both builds.
+       Two check bits of a bank's free-list head register are flipped under
+       light traffic, so the head entry stays right while the bank leaves
+       service.
 
-These two are still never hit, so ``make coverage`` fails:
+One point is still never hit, so ``make coverage`` fails:
 
 .. list-table::
    :header-rows: 1
@@ -201,16 +206,18 @@ These two are still never hit, so ``make coverage`` fails:
 
    * - cover point
      - what is missing
-   * - ``quarantine_free_list_register``
-     - The specification gives the free-list registers no test access path,
-       so no test can place an uncorrectable word in one.
    * - ``quarantine_free_count_mismatch``
-     - Without upsets the audit finds no difference. The case
+     - Without upsets the audit finds no difference, and only an upset that no
+       decoder sees can make one. The case
        ``top_quarantine::audit_miscorrected_list_count`` flips two count bits
        and one check bit of a live list codeword, which the decoder takes for
-       a single error in another check bit, so the count reads wrong. The
-       index checker's ``list_matches_writes`` assertion stops the simulation
-       at the first read of that word, before the audit runs.
+       a single error in another check bit. The index checker's
+       ``list_matches_writes`` assertion stops the simulation at the first
+       read of that word. The case
+       ``top_quarantine::audit_free_count_difference`` writes a valid codeword
+       of a count 8 lower into a bank's free-count register. The bank
+       checker's ``entries_conserved`` assertion stops the simulation in the
+       next cycle. Both stops come before the audit runs.
 
 An instrumented run takes about as long as a plain one, because the
 simulations spend most of their time in the Python testbench. The 62

@@ -123,8 +123,9 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | --- | --- |
 | formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
 | layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
-| cover points | `make coverage` fails because 2 of its 35 cover points are never hit: the quarantine causes of an uncorrectable free-list register, which has no test access path, and of a free-count difference at the audit. Six points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what each lacks. |
+| cover points | `make coverage` fails because 1 of its 35 cover points is never hit: the quarantine cause of a free-count difference at the audit. Seven points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what the last one lacks. |
 | miscorrected list count | `top_quarantine::audit_miscorrected_list_count` fails as expected: a three-bit upset of a list codeword that decodes as a single error trips the index checker's `list_matches_writes` assertion at the first read of the word, before the audit can find the free-count difference. |
+| undetected free count | `top_quarantine::audit_free_count_difference` fails as expected: a valid codeword of a lower count written into a bank's free-count register trips the bank checker's `entries_conserved` assertion in the next cycle, before the audit can find the free-count difference. |
 | protocol error count | `dv/unit/ingress::protocol_error_flood` fails as expected: with more than 255 records sent without a credit waiting for their pulse, the rest are not counted, so PROTOCOL_ERRORS ends below the number of records sent. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
