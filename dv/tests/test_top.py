@@ -73,6 +73,7 @@ CASES = [
     ("top_quarantine", "release_list_double_error"),
     ("top_quarantine", "audit_miscorrected_list_count"),
     ("top_quarantine", "free_list_register_double_error"),
+    ("top_quarantine", "free_list_registers_same_cycle"),
     ("top_quarantine", "audit_free_count_difference"),
     ("top_upsets", "prefetched_link_double_error"),
     # pointer copies
@@ -102,6 +103,8 @@ KNOWN = {
     ("default", "audit_miscorrected_list_count"): "a three-bit upset of a list word that decodes as a single error "
     "reads back a value that was never written, so the bound index checker's list_matches_writes assertion stops "
     "the simulation at the first read of the word, before the audit can find the free-count difference",
+    ("*", "free_list_registers_same_cycle"): "double errors in the free-list registers of three banks found in one "
+    "cycle are three uncorrectable words, but UNCORRECTABLE[11] counts one",
     ("default", "audit_free_count_difference"): "a valid codeword of a smaller free count breaks the bound bank "
     "checker's entries_conserved assertion in the cycle after the deposit, which stops the simulation before the "
     "audit can find the free-count difference",

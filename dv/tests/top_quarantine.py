@@ -16,7 +16,18 @@ from scenario import (
     trigger_crossing,
 )
 from traffic import Traffic, random_payload, uniform_rates
-from upsets import CLEAN, DOUBLE, SINGLE, UPSET_COUNTERS, Upsets, code_of, flip, memory_handle, upset_source
+from upsets import (
+    CLEAN,
+    DOUBLE,
+    FREE_LIST_REGISTERS,
+    SINGLE,
+    UPSET_COUNTERS,
+    Upsets,
+    code_of,
+    flip,
+    memory_handle,
+    upset_source,
+)
 from words import NUM_COLUMNS, NUM_SLOTS, PHASES
 
 NUM_BANKS = 4
@@ -806,42 +817,24 @@ async def trigger_while_out(env):
     await trigger_crossing(env, later, phase=3)
 
 
-async def back_in_service(env, bank):
-    await wait_restored(env, 1 << bank, FREE_LATENCY)
-    _, cycle, window = env.restores[-1]
-    report(env, f"bank {bank} back in service in cycle {cycle}, allowed {window[0]} to {window[1]}")
+async def back_in_service(env, mask):
+    await wait_restored(env, mask, FREE_LATENCY)
+    for bank, cycle, window in env.restores:
+        report(env, f"bank {bank} back in service in cycle {cycle}, allowed {window[0]} to {window[1]}")
 
 
-@cocotb.test()
-async def free_list_register_double_error(dut):
-    env, background = await free_list_start(dut, "free_list_register_double_error")
+async def free_list_outcome(env, background, banks):
+    """Triggers a crossing while the banks are out, then waits for their rebuild or checks that they stay out."""
     bench = env.bench
-    upsets = Upsets(env)
-    bank = env.random.randrange(NUM_BANKS)
-    memory = f"free_head{bank}"
-    before = await read_counters(env, COUNTER_ADDRESSES)
-
-    # the check bits only, so the head entry stays right while the bank leaves service
-    upsets.double_in_check(memory, 0)
-    await bench.cycles(1)
-    deposit_cycle = env.now()
-    await wait_quarantined(env, 1 << bank, 4 * PHASES)
-    first, last = env.model.quarantine_window[bank]
-    corrected, uncorrectable = await counter_changes(env, before)
-    report(env, f"double error in the free-list head of bank {bank} in cycle {deposit_cycle}, quarantine seen "
-                f"between cycles {first} and {last}, CORRECTED[11] counted {corrected}, UNCORRECTABLE[11] "
-                f"counted {uncorrectable}")
-    bench.check(uncorrectable == 1, f"UNCORRECTABLE[11] counted {uncorrectable}")
-    bench.check(corrected == 0, f"CORRECTED[11] counted {corrected}")
+    mask = sum(1 << bank for bank in banks)
     await trigger_while_out(env)
-
     if env.model.scrubber:
-        await back_in_service(env, bank)
+        await back_in_service(env, mask)
     else:
-        # without the scrubber the bank stays out until reset
+        # without the scrubber the banks stay out until reset
         await bench.wait_crossings(FREE_LATENCY + 8 + REBUILD_LIMIT // PHASES)
         status = (await env.read(ADDRESS_STATUS)).read_data
-        bench.check(status >> (4 + bank) & 1, f"STATUS {status:#x}: bank {bank} left quarantine")
+        bench.check(status >> 4 & mask == mask, f"STATUS {status:#x}: a bank of {mask:#x} left quarantine")
         background.stop()
         await env.drain(8000)
         await env.check_counters()
@@ -850,10 +843,58 @@ async def free_list_register_double_error(dut):
         await bench.wait_ready(4000)
         status = (await env.read(ADDRESS_STATUS)).read_data
         bench.check(status >> 4 & 0xF == 0, f"STATUS {status:#x} after reset")
-        report(env, f"bank {bank} out until the reset, STATUS {status:#x} once ready")
+        report(env, f"banks {banks} out until the reset, STATUS {status:#x} once ready")
     background.stop()
     await env.drain(8000)
     await env.finish()
+
+
+@cocotb.test()
+async def free_list_register_double_error(dut):
+    env, background = await free_list_start(dut, "free_list_register_double_error")
+    bench = env.bench
+    upsets = Upsets(env)
+    banks = env.random.sample(range(NUM_BANKS), len(FREE_LIST_REGISTERS))
+
+    # head, tail and count one after the other, each in its own bank and in its check bits only, so the data
+    # stays right while the bank leaves service
+    for register, bank in zip(FREE_LIST_REGISTERS, banks):
+        before = await read_counters(env, COUNTER_ADDRESSES)
+        upsets.double_in_check(f"{register}{bank}", 0)
+        await bench.cycles(1)
+        deposit_cycle = env.now()
+        await wait_quarantined(env, 1 << bank, 4 * PHASES)
+        first, last = env.model.quarantine_window[bank]
+        corrected, uncorrectable = await counter_changes(env, before)
+        report(env, f"double error in the free-list {register[5:]} register of bank {bank} by cycle "
+                    f"{deposit_cycle}, quarantine seen between cycles {first} and {last}, CORRECTED[11] counted "
+                    f"{corrected}, UNCORRECTABLE[11] counted {uncorrectable}")
+        bench.check(uncorrectable == 1, f"UNCORRECTABLE[11] counted {uncorrectable}")
+        bench.check(corrected == 0, f"CORRECTED[11] counted {corrected}")
+    await free_list_outcome(env, background, banks)
+
+
+@cocotb.test()
+async def free_list_registers_same_cycle(dut):
+    env, background = await free_list_start(dut, "free_list_registers_same_cycle")
+    bench = env.bench
+    upsets = Upsets(env)
+    banks = env.random.sample(range(NUM_BANKS), len(FREE_LIST_REGISTERS))
+    mask = sum(1 << bank for bank in banks)
+    before = await read_counters(env, COUNTER_ADDRESSES)
+
+    # three uncorrectable words found in one cycle are three words for UNCORRECTABLE[11]
+    for register, bank in zip(FREE_LIST_REGISTERS, banks):
+        upsets.double_in_check(f"{register}{bank}", 0)
+    await bench.cycles(1)
+    deposit_cycle = env.now()
+    await wait_quarantined(env, mask, 4 * PHASES)
+    corrected, uncorrectable = await counter_changes(env, before)
+    report(env, f"double errors in the free-list head, tail and count registers of banks {banks} by cycle "
+                f"{deposit_cycle}, CORRECTED[11] counted {corrected}, UNCORRECTABLE[11] counted {uncorrectable}")
+    bench.check(uncorrectable == len(banks), f"UNCORRECTABLE[11] counted {uncorrectable}, expected {len(banks)}")
+    bench.check(corrected == 0, f"CORRECTED[11] counted {corrected}")
+    await free_list_outcome(env, background, banks)
 
 
 @cocotb.test()
@@ -906,7 +947,7 @@ async def audit_free_count_difference(dut):
                 f"quarantine between cycles {first} and {last}, the pass ended in cycle {end}")
     bench.check(corrected == 0 and uncorrectable == 0, "an undetected upset moved CORRECTED[11] or UNCORRECTABLE[11]")
     await trigger_while_out(env)
-    await back_in_service(env, bank)
+    await back_in_service(env, 1 << bank)
 
     # the sweep set the free count again, so the next two audits find no difference
     ends = len(pass_ends)
