@@ -194,9 +194,9 @@ again with them.
        cycles.
    * - ``quarantine_free_list_register``
      - ``top_quarantine::free_list_register_double_error`` in both builds.
-       Two check bits of a bank's free-list head register are flipped under
-       light traffic, so the head entry stays right while the bank leaves
-       service.
+       Two check bits of the free-list head, tail and count registers are
+       flipped under light traffic, one register after the other and each in
+       its own bank, so the data stays right while the bank leaves service.
 
 One point is still never hit, so ``make coverage`` fails:
 

@@ -125,6 +125,7 @@ index that does not exist. M19 is waived (see below). Every other mutant is kill
 | layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
 | cover points | `make coverage` fails because 1 of its 35 cover points is never hit: the quarantine cause of a free-count difference at the audit. Seven points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what the last one lacks. |
 | miscorrected list count | `top_quarantine::audit_miscorrected_list_count` fails as expected: a three-bit upset of a list codeword that decodes as a single error trips the index checker's `list_matches_writes` assertion at the first read of the word, before the audit can find the free-count difference. |
+| free-list registers in one cycle | `top_quarantine::free_list_registers_same_cycle` fails as expected in both builds: double errors in the free-list head, tail and count registers of three banks, deposited in one cycle, quarantine all three banks, but UNCORRECTABLE[11] counts one word instead of three. |
 | undetected free count | `top_quarantine::audit_free_count_difference` fails as expected: a valid codeword of a lower count written into a bank's free-count register trips the bank checker's `entries_conserved` assertion in the next cycle, before the audit can find the free-count difference. |
 | protocol error count | `dv/unit/ingress::protocol_error_flood` fails as expected: with more than 255 records sent without a credit waiting for their pulse, the rest are not counted, so PROTOCOL_ERRORS ends below the number of records sent. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
