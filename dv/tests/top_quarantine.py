@@ -793,7 +793,7 @@ COUNTER_ADDRESSES = (ADDRESS_CORRECTED + 4 * UPSET_COUNTERS, ADDRESS_UNCORRECTAB
 FREE_COUNT_SHORTFALL = 8
 # deposit this far into a pass, so that the audit at its end already sees it
 PASS_MARGIN = 64
-# pass counter to quarantine: last slot presented, four cycles of wait, the check and a cycle for release clears
+# from the pass count to the quarantine, for the last slot, the wait of four cycles, the check and release clears
 AUDIT_SLACK = 2 * PHASES
 
 
