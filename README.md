@@ -51,7 +51,7 @@ tests that cover them are in `doc/design_review.rst`, and the coverage measure a
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench and tests |
 | `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, ingress, matcher, output, registers, scrubber and timebase |
 | `dv/coverage/` | coverage switch of the simulation builds, coverage report and its exclusions |
-| `dv/formal/` | proof harnesses, miters and SymbiYosys tasks at the proof size, and their runner |
+| `dv/formal/` | harness that builds the entry-holding units and the timebase at the proof size |
 | `dv/mutants/` | mutant table, its draw script, its runner and the equivalence proof of a surviving mutant |
 | `syn/` | Yosys synthesis script, SDC, OpenSTA script, cell report and three-copy check |
 | `doc/` | specification and design review |
@@ -73,7 +73,6 @@ Python packages.
 | `make mutants` | applies the mutants of the units in `dv/mutants/units.txt` to copies and runs their tests |
 | `make synth` | maps both builds to the ASAP7 RVT slow-corner cells and the platform's fake RAM macros, reports cells per unit, and fails unless every triplicated register keeps three flip-flops per bit (one in the lite build) |
 | `make timing` | OpenSTA times the default netlist at 3,125 ps, slow corner, data pins only with an ideal clock, and fails on negative setup slack |
-| `make formal` | SymbiYosys proofs at 2 banks of 16 entries, one line per property, fails unless every proof passes |
 | `make formal-elab` | reads the proof harness at 2 banks of 16 entries with Yosys |
 
 The test command is `make test`. `make synth`, `make timing` and `make formal-elab` run outside CI.
@@ -116,28 +115,25 @@ first 30 were drawn by `dv/mutants/draw.py` from the seed `koshiki-first-draw` b
 M34 from the scrubber's files with the seed `koshiki-scrubber-draw`. M32 survived its first test
 (`audit_repairs_usage`) and is killed by `top_load::quota_change_pool_full`, which is now its test. M33 is proved
 equivalent to the original by eqy (`dv/mutants/equivalence/prove.sh M33`), because its extra loop pass writes only an
-index that does not exist. M30 left the table when the ingress error count was rewritten and its line was gone, and
-M35 was drawn in its place from the ingress files with the seed `koshiki-ingress-draw`. M35 changes the reset value of
-the register in which the ingress keeps the previous cycle's `ready`. The block never shows it, because `ready` stays
-low for at least 1,024 cycles after reset, so M35 survived `top_smoke::smoke`. It is killed by the ingress unit test
-`credit_grant_after_reset`, which raises `ready` in the first cycle after reset and is now its test. M19 is waived (see below). Every other mutant is killed by its test.
+index that does not exist. M19 is waived (see below). Every other mutant is killed by its test.
 
 ## Known issues
 
 | item | state |
 | --- | --- |
-| formal proofs | `make formal` proves the pointer-copy invariant on the timebase and the trigger-queue bindings and the trigger order of the queue by k-induction. The entry invariant is proved only to a bounded depth that ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
+| formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
 | layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
-| cover points | `make coverage` fails because 2 of its 35 cover points are never hit: the quarantine causes of an uncorrectable free-list register, which has no test access path, and of a free-count difference at the audit. Six points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what each lacks. |
+| cover points | `make coverage` fails because 1 of its 35 cover points is never hit: the quarantine cause of a free-count difference at the audit. Seven points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what the last one lacks. |
 | miscorrected list count | `top_quarantine::audit_miscorrected_list_count` fails as expected: a three-bit upset of a list codeword that decodes as a single error trips the index checker's `list_matches_writes` assertion at the first read of the word, before the audit can find the free-count difference. |
+| free-list registers in one cycle | `top_quarantine::free_list_registers_same_cycle` fails as expected in both builds: double errors in the free-list head, tail and count registers of three banks, deposited in one cycle, quarantine all three banks, but UNCORRECTABLE[11] counts one word instead of three. |
+| undetected free count | `top_quarantine::audit_free_count_difference` fails as expected: a valid codeword of a lower count written into a bank's free-count register trips the bank checker's `entries_conserved` assertion in the next cycle, before the audit can find the free-count difference. |
+| protocol error count | `dv/unit/ingress::protocol_error_flood` fails as expected: with more than 255 records sent without a credit waiting for their pulse, the rest are not counted, so PROTOCOL_ERRORS ends below the number of records sent. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
-| usage counter upset | A double error in a usage counter is counted, and the recount makes the shared count follow the stored value. Until the next trusted audit pass reloads the column (until reset in the lite build), a stored value that is too high closes the pool for every column and one that is too low can admit beyond the pool and so deny another column its reserve. No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
+| usage counter upset | A double error in a usage counter is counted and the shared count is recounted to follow the stored value, but the column keeps the wrong usage until the next trusted audit pass (until reset in the lite build). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
 | prefetched link word | A double error in the link word of an entry that is already in a bank's prefetch quarantines the bank, although the word is never read again (design review S-5). |
 | walker pace | The data and link walkers of a bank share one scrub request, so their passes take about twice the plan's 1,200 and 1,700 cycles, and the expected number of two flips meeting in one word is 0.45 per 20,000-crossing run instead of about 0.25 (design review S-6). |
-| reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve. Admission cannot see the release before its usage return. The admission checker's `reserve_finds_an_entry` assertion would fail on such a record. |
-| refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles. Only records of a column at its quota, or at its reserve with no pool left, are let through without waiting. |
 | admission pace with banks out | A bank refills its two-entry prefetch only after the appends that emptied it, so with every column backlogged admission takes about two records per crossing for each bank in service (2.02 with one bank, 4.00 with two, measured by `dv/unit/admission::banks_out_full_rate`). The other records wait in the column FIFOs. |
 | mutant M19 | Waived as equivalent by reasoning, not proved by eqy: the reset value of the bank's `head_pending` is never observed because every reset starts the relink sweep (`dv/mutants/waived.tsv`). |
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
