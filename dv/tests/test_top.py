@@ -98,16 +98,13 @@ ONLY = {
     "shared_count_double_error_lite": (("lite",), "the default build runs the same recount as shared_count_double_error"),
 }
 
+# cases that deposit upsets no decoder can see, run with the checks of the invariants they break turned off
+UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
+
 # expected failures by (variant or "*", testcase), the reason names the open case
 KNOWN = {
-    ("default", "audit_miscorrected_list_count"): "a three-bit upset of a list word that decodes as a single error "
-    "reads back a value that was never written, so the bound index checker's list_matches_writes assertion stops "
-    "the simulation at the first read of the word, before the audit can find the free-count difference",
     ("*", "free_list_registers_same_cycle"): "double errors in the free-list registers of three banks found in one "
     "cycle are three uncorrectable words, but UNCORRECTABLE[11] counts one",
-    ("default", "audit_free_count_difference"): "a valid codeword of a smaller free count breaks the bound bank "
-    "checker's entries_conserved assertion in the cycle after the deposit, which stops the simulation before the "
-    "audit can find the free-count difference",
 }
 
 BUILD_ARGS = [
@@ -197,6 +194,7 @@ class Simulations:
                 results_xml=str(results),
                 seed=seed,
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+                + (["+khb_undetected_upsets"] if testcase in UNDETECTED else [])
                 + coverage_build.plusargs(f"top-{variant}-{testcase}"),
                 extra_env={
                     "KHB_SCRUBBER": str(VARIANTS[variant]["SCRUBBER"]),

@@ -150,6 +150,12 @@ module khb_audit_checker
     end
   end
 
+  // a case that deposits an upset no decoder can see sets this plusarg, and the audit must then
+  // find a difference that these checks rule out
+  bit undetected_upsets;
+
+  initial undetected_upsets = $test$plusargs("khb_undetected_upsets");
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic [USAGE_W-1:0] total;
 
@@ -157,7 +163,7 @@ module khb_audit_checker
         USAGE_W'(splice_count[bank]) + live[bank];
 
     entries_accounted :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || undetected_upsets)
         live_known[bank] && !bank_quarantined[bank] && !bank_sweeping[bank] && !release_clear |->
         total == USAGE_W'(BANK_DEPTH));
 
@@ -170,7 +176,7 @@ module khb_audit_checker
     ));
 
     mismatch_only_when_unaccounted :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || undetected_upsets)
         bank_mismatch[bank] |-> !$past(
         live_known[bank]
     ));

@@ -77,8 +77,13 @@ module khb_bank_checker
     end
   end
 
+  // a case that deposits a free count no decoder can see sets this plusarg
+  bit undetected_upsets;
+
+  initial undetected_upsets = $test$plusargs("khb_undetected_upsets");
+
   entries_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || undetected_upsets)
       in_service |-> TOTAL_W'(free_count) + TOTAL_W'(prefetch_fill) + listed ==
       TOTAL_W'(DEPTH));
 

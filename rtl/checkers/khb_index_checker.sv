@@ -164,20 +164,26 @@ module khb_index_checker
     end
   end
 
+  // A case that deposits an upset no decoder can see sets this plusarg, because such a word
+  // reads back a value that was never written. Detected upsets keep every check.
+  bit undetected_upsets;
+
+  initial undetected_upsets = $test$plusargs("khb_undetected_upsets");
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list
     list_matches_writes :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || undetected_upsets)
         read_valid != '0 && !presented_uncorrectable.list[bank] |->
         presented_data.list[bank] == expected.list[bank]);
   end
 
   counts_match_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || undetected_upsets)
       read_valid != '0 && !presented_uncorrectable.column_count |->
       presented_data.column_count == expected.column_count);
 
   drop_mask_matches_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || undetected_upsets)
       read_valid != '0 && !presented_uncorrectable.drop_mask |->
       presented_data.drop_mask == expected.drop_mask);
 
