@@ -166,10 +166,7 @@ test can put there. The coded register case is exercised by the common unit
 testbench, whose build does not take the coverage switch, and the top-level
 tests of that run had no access path into the coded registers.
 
-Of the 35 cover points, 27 were hit in that run. Seven of the other eight have
-since been hit by new top-level cases, each counted once in its own
-instrumented run (``KHB_COVERAGE=1``). ``make coverage`` has not been run
-again with them.
+The cover points that the first coverage runs missed are hit by these cases.
 
 .. list-table::
    :header-rows: 1
@@ -197,27 +194,24 @@ again with them.
        Two check bits of the free-list head, tail and count registers are
        flipped under light traffic, one register after the other and each in
        its own bank, so the data stays right while the bank leaves service.
-
-One point is still never hit, so ``make coverage`` fails:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - cover point
-     - what is missing
    * - ``quarantine_free_count_mismatch``
-     - Without upsets the audit finds no difference, and only an upset that no
-       decoder sees can make one. The case
+     - ``top_quarantine::audit_free_count_difference`` writes a valid codeword
+       of a count 8 lower into a bank's free-count register, as a multi-bit
+       upset would leave it, and
        ``top_quarantine::audit_miscorrected_list_count`` flips two count bits
        and one check bit of a live list codeword, which the decoder takes for
-       a single error in another check bit. The index checker's
-       ``list_matches_writes`` assertion stops the simulation at the first
-       read of that word. The case
-       ``top_quarantine::audit_free_count_difference`` writes a valid codeword
-       of a count 8 lower into a bank's free-count register. The bank
-       checker's ``entries_conserved`` assertion stops the simulation in the
-       next cycle. Both stops come before the audit runs.
+       a single error in another check bit. The audit finds the difference at
+       the end of its pass in both.
+
+Without upsets the audit finds no difference, and only an upset that no
+decoder sees can make one. Such an upset breaks invariants that the bound
+checkers assert in every other test (``entries_conserved`` of the bank
+checker, ``list_matches_writes``, ``counts_match_writes`` and
+``drop_mask_matches_writes`` of the index checker, ``entries_accounted`` and
+``mismatch_only_when_unaccounted`` of the audit checker). The two cases above
+therefore run with the plusarg ``+khb_undetected_upsets``, which turns off
+exactly these assertions and no other, and ``dv/tests/test_top.py`` lists the
+cases that get it.
 
 An instrumented run takes about as long as a plain one, because the
 simulations spend most of their time in the Python testbench. The 62
