@@ -37,6 +37,8 @@ check -assert
 ../../rtl/admission/khb_admission.sv
 ../../rtl/admission/khb_admission_usage.sv
 ../../rtl/index/khb_crossing_index.sv
+../../rtl/bank/khb_bank_free_list.sv
+../../rtl/bank/khb_bank_scrub.sv
 ../../rtl/bank/khb_bank.sv
 ../../rtl/release/khb_release.sv
 ../../rtl/matcher/khb_crossing_reader.sv
@@ -63,6 +65,8 @@ khb_timebase.sv
 khb_admission.sv
 khb_admission_usage.sv
 khb_crossing_index.sv
+khb_bank_free_list.sv
+khb_bank_scrub.sv
 khb_bank.sv
 khb_release.sv
 khb_crossing_reader.sv
