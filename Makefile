@@ -93,3 +93,32 @@ formal-elab:
 		-f $(DESIGN_LIST) $(FORMAL_HARNESS); hierarchy -check -top $(FORMAL_TOP); proc; flatten; check -assert" \
 		> /dev/null
 	@echo "formal-elab: $(FORMAL_TOP) builds at the proof size"
+
+# layout of one unit at a time with the openroad flow, outside ci
+PNR_UNITS := timebase output service release bank index admission ingress regs scrubber trigger_queue \
+	crossing_reader run_table event_builder
+UNITS ?= $(PNR_UNITS)
+PNR_CORES ?= 4
+PNR_DIR := $(BUILD_DIR)/pnr
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+
+pnr:
+	@status=0; \
+	for unit in $(UNITS); do \
+		$(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(PYTHON) syn/pnr/pnr_report.py --work $(PNR_DIR) $(UNITS) || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) syn/pnr/pnr_report.py --work $(PNR_DIR) $(UNITS)
+
+# Every run starts from an empty folder, so a report left by an earlier run can never stand in
+# for a stage that failed.
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) KHB_UNIT=$* \
+		WORK_HOME=$(abspath $(PNR_DIR)/$*) NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 \
+		|| { tail -n 20 $(PNR_DIR)/$*/flow.log; exit 1; }

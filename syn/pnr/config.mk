@@ -1,0 +1,50 @@
+# one layout configuration for every unit, chosen by KHB_UNIT
+KHB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+KHB_UNIT ?= timebase
+
+# units behind interfaces are laid out through their flat wrappers
+KHB_FLAT_UNITS := timebase ingress admission index bank release scrubber output service regs
+KHB_MATCHER_UNITS := trigger_queue crossing_reader run_table event_builder
+
+ifneq ($(filter $(KHB_UNIT),$(KHB_FLAT_UNITS)),)
+export DESIGN_NAME = khb_$(KHB_UNIT)_flat
+KHB_WRAPPER := $(KHB_ROOT)/syn/pnr/$(DESIGN_NAME).sv
+else ifneq ($(filter $(KHB_UNIT),$(KHB_MATCHER_UNITS)),)
+export DESIGN_NAME = khb_$(KHB_UNIT)
+KHB_WRAPPER :=
+else
+$(error unknown layout unit $(KHB_UNIT))
+endif
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = khb
+export FLOW_VARIANT = $(KHB_UNIT)
+
+export VERILOG_FILES = $(addprefix $(KHB_ROOT)/,$(shell cat $(KHB_ROOT)/rtl/khb.f)) $(KHB_WRAPPER)
+export VERILOG_DEFINES = -D KHB_FAKERAM
+export SDC_FILE = $(KHB_ROOT)/syn/pnr/khb_pnr.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ram macros of the wrappers
+KHB_MACROS := fakeram_256x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(KHB_MACROS),$(PLATFORM_HOME)/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KHB_MACROS),$(PLATFORM_HOME)/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+# per-corner slack after the final report
+export POST_FINAL_REPORT_TCL = $(KHB_ROOT)/syn/pnr/khb_corner_slack.tcl

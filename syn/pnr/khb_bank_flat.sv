@@ -1,0 +1,112 @@
+module khb_bank_flat
+  import khb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // admission
+    output logic in_service,
+    output logic has_free,
+    output logic [1:0] prefetch_count,
+    output logic [ENTRY_W-1:0] prefetch_entry,
+    input logic append_valid,
+    input record_t append_record,
+    input link_t append_link,
+
+    // crossing reader
+    input logic read_valid,
+    output logic read_ready,
+    input logic [ENTRY_W-1:0] read_entry,
+    output logic response_valid,
+    output record_t response_record,
+    output logic response_record_error,
+    output link_t response_link,
+    output logic response_link_error,
+
+    // release
+    input  logic  splice_valid,
+    output logic  splice_ready,
+    input  list_t splice_list,
+
+    // scrubber
+    input logic scrub_valid,
+    output logic scrub_ready,
+    input logic scrub_link,
+    input logic [ENTRY_W-1:0] scrub_entry,
+    output logic scrub_done,
+    output logic scrub_corrected,
+    output logic scrub_uncorrectable,
+    output logic scrub_written,
+
+    // quarantine and rebuild
+    input logic admission_quarantine,
+    input logic release_quarantine,
+    input logic reader_quarantine,
+    input logic scrub_rebuild,
+    input logic scrub_quarantine,
+    output logic quarantined,
+    output logic sweeping,
+    output logic [ENTRY_W:0] free_count,
+
+    output logic data_corrected,
+    output logic data_uncorrectable,
+    output logic link_corrected,
+    output logic link_uncorrectable,
+    output logic state_corrected,
+    output logic state_uncorrectable
+);
+
+  khb_bank_if bank_bus ();
+
+  khb_bank u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bank_bus(bank_bus),
+      .data_corrected(data_corrected),
+      .data_uncorrectable(data_uncorrectable),
+      .link_corrected(link_corrected),
+      .link_uncorrectable(link_uncorrectable),
+      .state_corrected(state_corrected),
+      .state_uncorrectable(state_uncorrectable)
+  );
+
+  assign in_service = bank_bus.in_service;
+  assign has_free = bank_bus.has_free;
+  assign prefetch_count = bank_bus.prefetch_count;
+  assign prefetch_entry = bank_bus.prefetch_entry;
+  assign bank_bus.append_valid = append_valid;
+  assign bank_bus.append_record = append_record;
+  assign bank_bus.append_link = append_link;
+
+  assign bank_bus.read_valid = read_valid;
+  assign read_ready = bank_bus.read_ready;
+  assign bank_bus.read_entry = read_entry;
+  assign response_valid = bank_bus.response_valid;
+  assign response_record = bank_bus.response_record;
+  assign response_record_error = bank_bus.response_record_error;
+  assign response_link = bank_bus.response_link;
+  assign response_link_error = bank_bus.response_link_error;
+
+  assign bank_bus.splice_valid = splice_valid;
+  assign splice_ready = bank_bus.splice_ready;
+  assign bank_bus.splice_list = splice_list;
+
+  assign bank_bus.scrub_valid = scrub_valid;
+  assign scrub_ready = bank_bus.scrub_ready;
+  assign bank_bus.scrub_link = scrub_link;
+  assign bank_bus.scrub_entry = scrub_entry;
+  assign scrub_done = bank_bus.scrub_done;
+  assign scrub_corrected = bank_bus.scrub_corrected;
+  assign scrub_uncorrectable = bank_bus.scrub_uncorrectable;
+  assign scrub_written = bank_bus.scrub_written;
+
+  assign bank_bus.admission_quarantine = admission_quarantine;
+  assign bank_bus.release_quarantine = release_quarantine;
+  assign bank_bus.reader_quarantine = reader_quarantine;
+  assign bank_bus.scrub_rebuild = scrub_rebuild;
+  assign bank_bus.scrub_quarantine = scrub_quarantine;
+  assign quarantined = bank_bus.quarantined;
+  assign sweeping = bank_bus.sweeping;
+  assign free_count = bank_bus.free_count;
+
+endmodule
