@@ -22,9 +22,14 @@ set input_min 30
 # credited, so an output must stay stable for 10 ps after the edge.
 set output_min -10
 
+# Port delays count from the clock at a register of this unit, not at its clock port. The
+# neighbouring registers hang on the same balanced tree in khb_top, so their edge comes with the
+# same insertion delay, and counting from the clock port would charge that delay to every hold
+# check on an input.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max $port_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $port_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock clk -reference_pin $reference -max $port_max $data_inputs
+set_input_delay -clock clk -reference_pin $reference -min $input_min $data_inputs
+set_output_delay -clock clk -reference_pin $reference -max $port_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min $output_min [all_outputs]
