@@ -53,6 +53,7 @@ tests that cover them are in `doc/design_review.rst`.
 | `dv/formal/` | harness that builds the entry-holding units and the timebase at the proof size |
 | `dv/mutants/` | mutant table, its draw script, its runner and the equivalence proof of a surviving mutant |
 | `syn/` | Yosys synthesis script, SDC, OpenSTA script, cell report and three-copy check |
+| `syn/pnr/` | layout flow configuration and SDC, flat-port wrappers of the units, result table script |
 | `doc/` | specification and design review |
 | `sw/` | C register header |
 
@@ -71,8 +72,9 @@ Python packages.
 | `make synth` | maps both builds to the ASAP7 RVT slow-corner cells and the platform's fake RAM macros, reports cells per unit, and fails unless every triplicated register keeps three flip-flops per bit (one in the lite build) |
 | `make timing` | OpenSTA times the default netlist at 3,125 ps, slow corner, data pins only with an ideal clock, and fails on negative setup slack |
 | `make formal-elab` | reads the proof harness at 2 banks of 16 entries with Yosys |
+| `make pnr` | lays out every unit with the OpenROAD flow, one after the other, and prints the table of their results (`make pnr UNITS="bank index"` runs a subset, `make pnr-report` prints the table again) |
 
-The test command is `make test`. `make synth`, `make timing` and `make formal-elab` run outside CI.
+The test command is `make test`. `make synth`, `make timing`, `make formal-elab` and `make pnr` run outside CI.
 
 ## Measured results
 
@@ -113,12 +115,69 @@ M34 from the scrubber's files with the seed `koshiki-scrubber-draw`. M32 survive
 equivalent to the original by eqy (`dv/mutants/equivalence/prove.sh M33`), because its extra loop pass writes only an
 index that does not exist. M19 is waived (see below). Every other mutant is killed by its test.
 
+## Place and route
+
+`make pnr` lays out the block with the stock OpenROAD flow for ASAP7, one unit at a time, and
+`syn/pnr/pnr_report.py` then reads the reports of every run and prints one table. Every unit runs
+from the same `syn/pnr/config.mk` and `syn/pnr/khb_pnr.sdc`, and the make variable `KHB_UNIT`
+selects the unit. The full design has 108,707 cells after `make synth`, past the 40,000 cells that
+one layout can take, so the block is laid out unit by unit. A unit whose ports are interfaces is
+laid out through a wrapper in `syn/pnr/` (`khb_<unit>_flat`) that gives each interface signal its
+own port, with the widths and parameters that the unit has in `khb_top`. The four banks are the
+same module, so one bank stands for the four. The trigger matcher has 43,165 cells, so its four
+sub-units (trigger queue, crossing reader, run table and event builder) are laid out instead, each
+at full size with its own flat ports. The logic that the matcher keeps around them (the trigger
+skid buffer, the event buffer and run descriptor RAMs and the release gate) is not laid out. Every
+other unit is laid out whole and at full size. A run takes its results to `build/pnr/<unit>/` and
+always starts from an empty folder.
+
+The flow synthesizes with the slang front end and `-noabc`, maps the RAM wrappers to the
+`fakeram_256x64` and `fakeregfile_128x64` macros (`KHB_FAKERAM`) and places the macros with a
+halo of 2 um. Timing is checked at two corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C),
+on the parasitics extracted from the routed design. Note that the fake macros have one liberty
+file, which is used at both corners.
+
+A run passes when the router reports no DRC violation, every signal net with two or more pins has
+a wire in the final database, and neither setup nor hold slack is negative at either corner. The
+table script fails on a miss and on a report that is missing or cannot be parsed.
+
+### Constraints
+
+The clock is 3,125 ps (320 MHz). A clock uncertainty of 50 ps at setup covers the jitter of the
+source and the skew that the flow's clock-tree estimate leaves out, and 10 ps remains at hold.
+
+Every port of a unit meets a register of a neighbouring unit in `khb_top`, or a register outside
+the block. The port budgets follow one rule for every unit and every port, with separate minimum
+and maximum delays.
+
+| delay | value | reason |
+| --- | --- | --- |
+| input and output, maximum | 1,040 ps | The neighbouring register, its logic and the route get one third of the period at the slow corner, as at the top level in `syn/khb.sdc`. A path between a port and a register of the unit keeps two thirds of the period and a path from port to port one third. |
+| input, minimum | 30 ps | The fastest neighbouring register (DFFHQN at the fast corner) switches about 34 ps after the edge, and no wire delay is credited. |
+| output, minimum | -10 ps | A neighbouring register holds for less than 10 ps at the fast corner, and no wire delay is credited. |
+
+Port delays count from the clock edge at one register of the unit (the first that OpenSTA lists),
+not from the clock port. The neighbouring registers hang on the same balanced clock tree in
+`khb_top`, so their edge arrives with about the same insertion delay. Counted from the clock port,
+the insertion delay would be charged to every hold check on an input, which asks for hundreds of
+hold buffers (610 failing endpoints at up to -254 ps in the bank), and credited to every setup
+check on an input. There is no timing exception in the SDC.
+
+### Results
+
+`make pnr` gave the following, with cells counted after the flow's synthesis (macros included),
+the area of the placed instances, and slack in ps.
+
+| unit | size | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bank | one of four, 8 macros | 4,271 | 6,282 | 226.5 | 17.9 | 646.3 | 13.9 | 0 | 0 | pass |
+
 ## Known issues
 
 | item | state |
 | --- | --- |
 | formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
-| coverage, layout | `make coverage` and `make pnr` do not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
+| coverage | `make coverage` does not exist yet. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
 | shared count upset | A double error in the shared pool count is never repaired, so decisions above the reserve use a wrong pool count until reset. Reloading it at the end of a trusted audit pass is the intended fix (design review S-4). |
