@@ -159,9 +159,9 @@ and maximum delays.
 Port delays count from the clock edge at one register of the unit (the first that OpenSTA lists),
 not from the clock port. The neighbouring registers hang on the same balanced clock tree in
 `khb_top`, so their edge arrives with about the same insertion delay. Counted from the clock port,
-the insertion delay would be charged to every hold check on an input, which asks for hundreds of
-hold buffers (610 failing endpoints at up to -254 ps in the bank), and credited to every setup
-check on an input. There is no timing exception in the SDC.
+the insertion delay would be charged to every hold check on an input, which asks for a chain of
+hold buffers on every input path, and credited to every setup check on an input. There is no
+timing exception in the SDC.
 
 ### Results
 
