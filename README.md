@@ -171,6 +171,9 @@ the area of the placed instances, and slack in ps.
 | unit | size | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | bank | one of four, 8 macros | 4,271 | 6,282 | 226.5 | 17.9 | 646.3 | 13.9 | 0 | 0 | pass |
+| timebase | whole | 512 | 86 | 1,455.1 | 56.8 | 1,769.0 | 38.0 | 0 | 0 | pass |
+| output | whole | 473 | 80 | 716.6 | 87.1 | 871.3 | 39.0 | 0 | 0 | pass |
+| service | whole | 1,128 | 170 | 912.4 | 41.0 | 957.7 | 30.8 | 0 | 0 | pass |
 
 ## Known issues
 
