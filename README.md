@@ -174,6 +174,7 @@ the area of the placed instances, and slack in ps.
 | timebase | whole | 512 | 86 | 1,455.1 | 56.8 | 1,769.0 | 38.0 | 0 | 0 | pass |
 | output | whole | 473 | 80 | 716.6 | 87.1 | 871.3 | 39.0 | 0 | 0 | pass |
 | service | whole | 1,128 | 170 | 912.4 | 41.0 | 957.7 | 30.8 | 0 | 0 | pass |
+| release | whole | 1,502 | 233 | 382.2 | 35.6 | 725.5 | 28.3 | 0 | 0 | pass |
 
 ## Known issues
 
