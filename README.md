@@ -176,7 +176,10 @@ the area of the placed instances, and slack in ps.
 | service | whole | 1,128 | 170 | 912.4 | 41.0 | 957.7 | 30.8 | 0 | 0 | pass |
 | release | whole | 1,502 | 233 | 382.2 | 35.6 | 725.5 | 28.3 | 0 | 0 | pass |
 
-The crossing index, ingress, admission, registers, scrubber and the four matcher sub-units have not
+The admission run was stopped in detailed routing for lack of time. After global routing its worst
+slack at WC was 9.9 ps for setup and 6.9 ps for hold, on estimated wires, and its setup path runs
+from `audit_reload_column` through the reload of the shared pool count into that count's coded
+register. The crossing index, ingress, registers, scrubber and the four matcher sub-units have not
 been laid out yet. The bank took 56 minutes on four cores, most of it in detailed routing around
 its eight macros, and each of the other units took 6 to 9 minutes.
 
@@ -186,7 +189,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | --- | --- |
 | formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
 | coverage | `make coverage` does not exist yet. |
-| layout coverage | `make pnr` has laid out the bank, timebase, output, service and release. The crossing index, ingress, admission, registers, scrubber and the four matcher sub-units have not been run. |
+| layout coverage | `make pnr` has laid out the bank, timebase, output, service and release. The admission run did not finish, and the crossing index, ingress, registers, scrubber and the four matcher sub-units have not been run. |
 | matcher layout | The logic of the trigger matcher around its four sub-units (trigger skid buffer, event buffer and run descriptor RAMs, release gate) is in no layout. |
 | paths through a unit | A unit's port budgets leave one third of the period for a path from an input to an output, and each neighbour may spend two thirds on its side, so passing unit layouts do not prove such a path in `khb_top`. The bank has one (`splice_list` to `scrub_corrected`, its worst setup path at WC). `make timing` times these paths across units, without wires. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
