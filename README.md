@@ -178,7 +178,7 @@ the area of the placed instances, and slack in ps.
 
 The admission run was stopped in detailed routing for lack of time. After global routing its worst
 slack at WC was 9.9 ps for setup and 6.9 ps for hold, on estimated wires, and its setup path runs
-from `audit_reload_column` through the reload of the shared pool count into that count's coded
+from `audit_reload_column` through the usage reload into the coded register of the shared pool
 register. The crossing index, ingress, registers, scrubber and the four matcher sub-units have not
 been laid out yet. The bank took 56 minutes on four cores, most of it in detailed routing around
 its eight macros, and each of the other units took 6 to 9 minutes.
