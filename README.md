@@ -40,7 +40,7 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
   of service until reset.
 
 The interface, register map and error behaviour are specified in `doc/interface.rst`. The review findings and the
-tests that cover them are in `doc/design_review.rst`, and the coverage measure and cover points in `doc/verification.rst`.
+tests that cover them are in `doc/design_review.rst`.
 
 ## Layout
 
@@ -49,11 +49,11 @@ tests that cover them are in `doc/design_review.rst`, and the coverage measure a
 | `rtl/` | design sources, `khb.f` (design) and `khb_checkers.f` (bound assertion checkers), lint waivers |
 | `dv/model/` | transaction-level reference model of the block |
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench and tests |
-| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, ingress, matcher, output, registers, scrubber and timebase |
-| `dv/coverage/` | coverage switch of the simulation builds, coverage report and its exclusions |
+| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, matcher, output and scrubber |
 | `dv/formal/` | harness that builds the entry-holding units and the timebase at the proof size |
 | `dv/mutants/` | mutant table, its draw script, its runner and the equivalence proof of a surviving mutant |
 | `syn/` | Yosys synthesis script, SDC, OpenSTA script, cell report and three-copy check |
+| `syn/pnr/` | layout flow configuration and SDC, flat-port wrappers of the units, result table script |
 | `doc/` | specification and design review |
 | `sw/` | C register header |
 
@@ -68,14 +68,13 @@ Python packages.
 | `make lint` | Verilator `-Wall` and slang on the default build and the build with `TRIPLICATE=0 SCRUBBER=0` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, both builds, fixed seeds, random initial state, assertions on |
-| `make coverage` | runs every test with instrumented builds (`KHB_COVERAGE=1`) and reports line, branch and cover-point coverage of the design, failing below 90% of lines or branches, on a cover point never hit or on missing data |
-| `make coverage-report` | the same report from the data of an earlier `make test KHB_COVERAGE=1` |
 | `make mutants` | applies the mutants of the units in `dv/mutants/units.txt` to copies and runs their tests |
 | `make synth` | maps both builds to the ASAP7 RVT slow-corner cells and the platform's fake RAM macros, reports cells per unit, and fails unless every triplicated register keeps three flip-flops per bit (one in the lite build) |
 | `make timing` | OpenSTA times the default netlist at 3,125 ps, slow corner, data pins only with an ideal clock, and fails on negative setup slack |
 | `make formal-elab` | reads the proof harness at 2 banks of 16 entries with Yosys |
+| `make pnr` | lays out every unit with the OpenROAD flow, one after the other, and prints the table of their results (`make pnr UNITS="bank index"` runs a subset, `make pnr-report` prints the table again) |
 
-The test command is `make test`. `make synth`, `make timing` and `make formal-elab` run outside CI.
+The test command is `make test`. `make synth`, `make timing`, `make formal-elab` and `make pnr` run outside CI.
 
 ## Measured results
 
@@ -95,7 +94,6 @@ copies.
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
 | clock | 320 MHz in ASAP7 | worst setup slack +224 ps at 3,125 ps, slow corner, before placement with an ideal clock and no wires (path `paddr` to `prdata`); every unit met | `make timing` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit) | `make synth` |
-| coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,534 of 1,538 (99.7%), branches 653 of 657 (99.4%), both builds and the unit tests merged; 27 of 35 cover points hit, 8 never hit (see known issues) | `make coverage` |
 
 The lite build runs the same loss traffic with 807 single flips in memories only (`top_upset_target::upset_target_lite`).
 Without a scrubber a flip stays in its word until the word is read and rewritten, so flips accumulate in words that
@@ -117,24 +115,91 @@ M34 from the scrubber's files with the seed `koshiki-scrubber-draw`. M32 survive
 equivalent to the original by eqy (`dv/mutants/equivalence/prove.sh M33`), because its extra loop pass writes only an
 index that does not exist. M19 is waived (see below). Every other mutant is killed by its test.
 
+## Place and route
+
+`make pnr` lays out the block with the stock OpenROAD flow for ASAP7, one unit at a time, and
+`syn/pnr/pnr_report.py` then reads the reports of every run and prints one table. Every unit runs
+from the same `syn/pnr/config.mk` and `syn/pnr/khb_pnr.sdc`, and the make variable `KHB_UNIT`
+selects the unit. The full design has 108,707 cells after `make synth`, past the 40,000 cells that
+one layout can take, so the block is laid out unit by unit. A unit whose ports are interfaces is
+laid out through a wrapper in `syn/pnr/` (`khb_<unit>_flat`) that gives each interface signal its
+own port, with the widths and parameters that the unit has in `khb_top`. The four banks are the
+same module, so one bank stands for the four. The trigger matcher has 43,165 cells, so its four
+sub-units (trigger queue, crossing reader, run table and event builder) are laid out instead, each
+at full size with its own flat ports. The logic that the matcher keeps around them (the trigger
+skid buffer, the event buffer and run descriptor RAMs and the release gate) is not laid out. Every
+other unit is laid out whole and at full size. A run takes its results to `build/pnr/<unit>/` and
+always starts from an empty folder.
+
+The flow synthesizes with the slang front end and `-noabc`, maps the RAM wrappers to the
+`fakeram_256x64` and `fakeregfile_128x64` macros (`KHB_FAKERAM`) and places the macros with a
+halo of 2 um. Timing is checked at two corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C),
+on the parasitics extracted from the routed design. Note that the fake macros have one liberty
+file, which is used at both corners.
+
+A run passes when the router reports no DRC violation, every signal net with two or more pins has
+a wire in the final database, and neither setup nor hold slack is negative at either corner. The
+table script fails on a miss and on a report that is missing or cannot be parsed.
+
+### Constraints
+
+The clock is 3,125 ps (320 MHz). A clock uncertainty of 50 ps at setup covers the jitter of the
+source and the skew that the flow's clock-tree estimate leaves out, and 10 ps remains at hold.
+
+Every port of a unit meets a register of a neighbouring unit in `khb_top`, or a register outside
+the block. The port budgets follow one rule for every unit and every port, with separate minimum
+and maximum delays.
+
+| delay | value | reason |
+| --- | --- | --- |
+| input and output, maximum | 1,040 ps | The neighbouring register, its logic and the route get one third of the period at the slow corner, as at the top level in `syn/khb.sdc`. A path between a port and a register of the unit keeps two thirds of the period and a path from port to port one third. |
+| input, minimum | 30 ps | The fastest neighbouring register (DFFHQN at the fast corner) switches about 34 ps after the edge, and no wire delay is credited. |
+| output, minimum | -10 ps | A neighbouring register holds for less than 10 ps at the fast corner, and no wire delay is credited. |
+
+Port delays count from the clock edge at one register of the unit (the first that OpenSTA lists),
+not from the clock port. The neighbouring registers hang on the same balanced clock tree in
+`khb_top`, so their edge arrives with about the same insertion delay. Counted from the clock port,
+the insertion delay would be charged to every hold check on an input, which asks for a chain of
+hold buffers on every input path, and credited to every setup check on an input. There is no
+timing exception in the SDC.
+
+### Results
+
+`make pnr` gave the following, with cells counted after the flow's synthesis (macros included),
+the area of the placed instances, and slack in ps.
+
+| unit | size | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bank | one of four, 8 macros | 4,271 | 6,282 | 226.5 | 17.9 | 646.3 | 13.9 | 0 | 0 | pass |
+| timebase | whole | 512 | 86 | 1,455.1 | 56.8 | 1,769.0 | 38.0 | 0 | 0 | pass |
+| output | whole | 473 | 80 | 716.6 | 87.1 | 871.3 | 39.0 | 0 | 0 | pass |
+| service | whole | 1,128 | 170 | 912.4 | 41.0 | 957.7 | 30.8 | 0 | 0 | pass |
+| release | whole | 1,502 | 233 | 382.2 | 35.6 | 725.5 | 28.3 | 0 | 0 | pass |
+
+The admission run was stopped in detailed routing for lack of time. After global routing its worst
+slack at WC was 9.9 ps for setup and 6.9 ps for hold, on estimated wires, and its setup path runs
+from `audit_reload_column` through the usage reload into the coded register of the shared pool
+register. The crossing index, ingress, registers, scrubber and the four matcher sub-units have not
+been laid out yet. The bank took 56 minutes on four cores, most of it in detailed routing around
+its eight macros, and each of the other units took 6 to 9 minutes.
+
 ## Known issues
 
 | item | state |
 | --- | --- |
 | formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
-| layout | `make pnr` does not exist yet. The default build has 108,132 cells, past 40,000, so layout must run at reduced sizes or unit by unit. |
-| cover points | `make coverage` fails because 1 of its 35 cover points is never hit: the quarantine cause of a free-count difference at the audit. Seven points that the last `make coverage` run missed are now hit by new cases in their own instrumented runs, and `make coverage` has not been run again. `doc/verification.rst` says what the last one lacks. |
-| miscorrected list count | `top_quarantine::audit_miscorrected_list_count` fails as expected: a three-bit upset of a list codeword that decodes as a single error trips the index checker's `list_matches_writes` assertion at the first read of the word, before the audit can find the free-count difference. |
-| free-list registers in one cycle | `top_quarantine::free_list_registers_same_cycle` fails as expected in both builds: double errors in the free-list head, tail and count registers of three banks, deposited in one cycle, quarantine all three banks, but UNCORRECTABLE[11] counts one word instead of three. |
-| undetected free count | `top_quarantine::audit_free_count_difference` fails as expected: a valid codeword of a lower count written into a bank's free-count register trips the bank checker's `entries_conserved` assertion in the next cycle, before the audit can find the free-count difference. |
-| protocol error count | `dv/unit/ingress::protocol_error_flood` fails as expected: with more than 255 records sent without a credit waiting for their pulse, the rest are not counted, so PROTOCOL_ERRORS ends below the number of records sent. |
-| unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, the default arm of the audit state machine only after an upset of its state, and a bank's free-list pop on the tail entry one cycle after its issue while a splice writes that entry is reached by no test. The common unit testbench does not take the coverage switch, so its runs are not measured. |
+| coverage | `make coverage` does not exist yet. |
+| layout coverage | `make pnr` has laid out the bank, timebase, output, service and release. The admission run did not finish, and the crossing index, ingress, registers, scrubber and the four matcher sub-units have not been run. |
+| matcher layout | The logic of the trigger matcher around its four sub-units (trigger skid buffer, event buffer and run descriptor RAMs, release gate) is in no layout. |
+| paths through a unit | A unit's port budgets leave one third of the period for a path from an input to an output, and each neighbour may spend two thirds on its side, so passing unit layouts do not prove such a path in `khb_top`. The bank has one (`splice_list` to `scrub_corrected`, its worst setup path at WC). `make timing` times these paths across units, without wires. |
 | timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
 | RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
-| usage counter upset | A double error in a usage counter is counted and the shared count is recounted to follow the stored value, but the column keeps the wrong usage until the next trusted audit pass (until reset in the lite build). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
+| shared count upset | A double error in the shared pool count is never repaired, so decisions above the reserve use a wrong pool count until reset. Reloading it at the end of a trusted audit pass is the intended fix (design review S-4). |
 | prefetched link word | A double error in the link word of an entry that is already in a bank's prefetch quarantines the bank, although the word is never read again (design review S-5). |
 | walker pace | The data and link walkers of a bank share one scrub request, so their passes take about twice the plan's 1,200 and 1,700 cycles, and the expected number of two flips meeting in one word is 0.45 per 20,000-crossing run instead of about 0.25 (design review S-6). |
-| admission pace with banks out | A bank refills its two-entry prefetch only after the appends that emptied it, so with every column backlogged admission takes about two records per crossing for each bank in service (2.02 with one bank, 4.00 with two, measured by `dv/unit/admission::banks_out_full_rate`). The other records wait in the column FIFOs. |
+| one bank left | Admission with three banks out of service, when six records below the reserve in one crossing can outrun the last bank's prefetch, is neither specified nor tested (design review S-7). |
+| quarantine test stimulus | `top_quarantine::quarantine_rebuild` picks the list to break by reading the index list word in the design, and takes the number of records lost behind the break from its count. The model itself only requires that the lost records are a subset with their columns flagged. |
+| model of unused slots | The model still places a double error in an index slot that holds no crossing in the next crossing that uses the slot, although the walker rewrites such a slot as zeros. `top_upsets::idle_slot_double_error` deposits far enough ahead for the walker to come first and opens only the UNCORRECTABLE[8] range in the model itself. |
 | mutant M19 | Waived as equivalent by reasoning, not proved by eqy: the reset value of the bank's `head_pending` is never observed because every reset starts the relink sweep (`dv/mutants/waived.tsv`). |
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
 | CI time | `.ci/run` takes longer than the ten-minute aim, most of it in the mutant runs and the two 20,000-crossing upset runs. |
