@@ -29,14 +29,20 @@ module khb_bank_flat
     input  list_t splice_list,
 
     // scrubber
-    input logic scrub_valid,
-    output logic scrub_ready,
-    input logic scrub_link,
-    input logic [ENTRY_W-1:0] scrub_entry,
-    output logic scrub_done,
-    output logic scrub_corrected,
-    output logic scrub_uncorrectable,
-    output logic scrub_written,
+    input logic scrub_data_valid,
+    output logic scrub_data_ready,
+    input logic [ENTRY_W-1:0] scrub_data_entry,
+    output logic scrub_data_done,
+    output logic scrub_data_corrected,
+    output logic scrub_data_uncorrectable,
+    output logic scrub_data_written,
+    input logic scrub_link_valid,
+    output logic scrub_link_ready,
+    input logic [ENTRY_W-1:0] scrub_link_entry,
+    output logic scrub_link_done,
+    output logic scrub_link_corrected,
+    output logic scrub_link_uncorrectable,
+    output logic scrub_link_written,
 
     // quarantine and rebuild
     input logic admission_quarantine,
@@ -91,14 +97,20 @@ module khb_bank_flat
   assign splice_ready = bank_bus.splice_ready;
   assign bank_bus.splice_list = splice_list;
 
-  assign bank_bus.scrub_valid = scrub_valid;
-  assign scrub_ready = bank_bus.scrub_ready;
-  assign bank_bus.scrub_link = scrub_link;
-  assign bank_bus.scrub_entry = scrub_entry;
-  assign scrub_done = bank_bus.scrub_done;
-  assign scrub_corrected = bank_bus.scrub_corrected;
-  assign scrub_uncorrectable = bank_bus.scrub_uncorrectable;
-  assign scrub_written = bank_bus.scrub_written;
+  assign bank_bus.scrub_data_valid = scrub_data_valid;
+  assign scrub_data_ready = bank_bus.scrub_data_ready;
+  assign bank_bus.scrub_data_entry = scrub_data_entry;
+  assign scrub_data_done = bank_bus.scrub_data_done;
+  assign scrub_data_corrected = bank_bus.scrub_data_corrected;
+  assign scrub_data_uncorrectable = bank_bus.scrub_data_uncorrectable;
+  assign scrub_data_written = bank_bus.scrub_data_written;
+  assign bank_bus.scrub_link_valid = scrub_link_valid;
+  assign scrub_link_ready = bank_bus.scrub_link_ready;
+  assign bank_bus.scrub_link_entry = scrub_link_entry;
+  assign scrub_link_done = bank_bus.scrub_link_done;
+  assign scrub_link_corrected = bank_bus.scrub_link_corrected;
+  assign scrub_link_uncorrectable = bank_bus.scrub_link_uncorrectable;
+  assign scrub_link_written = bank_bus.scrub_link_written;
 
   assign bank_bus.admission_quarantine = admission_quarantine;
   assign bank_bus.release_quarantine = release_quarantine;

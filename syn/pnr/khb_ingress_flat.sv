@@ -10,7 +10,7 @@ module khb_ingress_flat
     output logic record_valid,
     output column_record_t record_data,
     input logic record_ready,
-    output logic protocol_error
+    output logic [COLUMN_W:0] protocol_errors
 );
 
   khb_stream_if #(.WIDTH($bits(column_record_t))) record_bus ();
@@ -27,7 +27,7 @@ module khb_ingress_flat
       .column_record(column_record),
       .column_credit(column_credit),
       .record_bus(record_bus),
-      .protocol_error(protocol_error)
+      .protocol_errors(protocol_errors)
   );
 
 endmodule

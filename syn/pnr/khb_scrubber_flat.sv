@@ -29,14 +29,20 @@ module khb_scrubber_flat
     output slot_t index_write_data,
 
     // banks
-    output logic [NUM_BANKS-1:0] bank_scrub_valid,
-    input logic [NUM_BANKS-1:0] bank_scrub_ready,
-    output logic [NUM_BANKS-1:0] bank_scrub_link,
-    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] bank_scrub_entry,
-    input logic [NUM_BANKS-1:0] bank_scrub_done,
-    input logic [NUM_BANKS-1:0] bank_scrub_corrected,
-    input logic [NUM_BANKS-1:0] bank_scrub_uncorrectable,
-    input logic [NUM_BANKS-1:0] bank_scrub_written,
+    output logic [NUM_BANKS-1:0] bank_scrub_data_valid,
+    input logic [NUM_BANKS-1:0] bank_scrub_data_ready,
+    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] bank_scrub_data_entry,
+    input logic [NUM_BANKS-1:0] bank_scrub_data_done,
+    input logic [NUM_BANKS-1:0] bank_scrub_data_corrected,
+    input logic [NUM_BANKS-1:0] bank_scrub_data_uncorrectable,
+    input logic [NUM_BANKS-1:0] bank_scrub_data_written,
+    output logic [NUM_BANKS-1:0] bank_scrub_link_valid,
+    input logic [NUM_BANKS-1:0] bank_scrub_link_ready,
+    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] bank_scrub_link_entry,
+    input logic [NUM_BANKS-1:0] bank_scrub_link_done,
+    input logic [NUM_BANKS-1:0] bank_scrub_link_corrected,
+    input logic [NUM_BANKS-1:0] bank_scrub_link_uncorrectable,
+    input logic [NUM_BANKS-1:0] bank_scrub_link_written,
     output logic [NUM_BANKS-1:0] bank_scrub_rebuild,
     output logic [NUM_BANKS-1:0] bank_scrub_quarantine,
     input logic [NUM_BANKS-1:0] bank_quarantined,
@@ -92,14 +98,20 @@ module khb_scrubber_flat
 
   // banks
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    assign bank_scrub_valid[bank] = bank_bus[bank].scrub_valid;
-    assign bank_bus[bank].scrub_ready = bank_scrub_ready[bank];
-    assign bank_scrub_link[bank] = bank_bus[bank].scrub_link;
-    assign bank_scrub_entry[bank] = bank_bus[bank].scrub_entry;
-    assign bank_bus[bank].scrub_done = bank_scrub_done[bank];
-    assign bank_bus[bank].scrub_corrected = bank_scrub_corrected[bank];
-    assign bank_bus[bank].scrub_uncorrectable = bank_scrub_uncorrectable[bank];
-    assign bank_bus[bank].scrub_written = bank_scrub_written[bank];
+    assign bank_scrub_data_valid[bank] = bank_bus[bank].scrub_data_valid;
+    assign bank_bus[bank].scrub_data_ready = bank_scrub_data_ready[bank];
+    assign bank_scrub_data_entry[bank] = bank_bus[bank].scrub_data_entry;
+    assign bank_bus[bank].scrub_data_done = bank_scrub_data_done[bank];
+    assign bank_bus[bank].scrub_data_corrected = bank_scrub_data_corrected[bank];
+    assign bank_bus[bank].scrub_data_uncorrectable = bank_scrub_data_uncorrectable[bank];
+    assign bank_bus[bank].scrub_data_written = bank_scrub_data_written[bank];
+    assign bank_scrub_link_valid[bank] = bank_bus[bank].scrub_link_valid;
+    assign bank_bus[bank].scrub_link_ready = bank_scrub_link_ready[bank];
+    assign bank_scrub_link_entry[bank] = bank_bus[bank].scrub_link_entry;
+    assign bank_bus[bank].scrub_link_done = bank_scrub_link_done[bank];
+    assign bank_bus[bank].scrub_link_corrected = bank_scrub_link_corrected[bank];
+    assign bank_bus[bank].scrub_link_uncorrectable = bank_scrub_link_uncorrectable[bank];
+    assign bank_bus[bank].scrub_link_written = bank_scrub_link_written[bank];
     assign bank_scrub_rebuild[bank] = bank_bus[bank].scrub_rebuild;
     assign bank_scrub_quarantine[bank] = bank_bus[bank].scrub_quarantine;
     assign bank_bus[bank].quarantined = bank_quarantined[bank];
