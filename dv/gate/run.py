@@ -107,7 +107,7 @@ def main():
                 build_dir=build_dir,
                 test_dir=run_dir,
                 results_xml=str(results),
-                extra_env={"KHB_SCRUBBER": "1", "KHB_TRIPLICATE": "1", "KHB_SEED": "1"},
+                extra_env={"KHB_SCRUBBER": "1", "KHB_TRIPLICATE": "1", "KHB_SEED": "1", "KHB_NETLIST": "1"},
                 log_file=run_dir / "sim.log",
             )
         except BaseException:

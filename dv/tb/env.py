@@ -87,7 +87,8 @@ class PassProbe(Component):
 
     def __init__(self, dut):
         self.handle = None
-        if variant_has_scrubber():
+        # a netlist keeps no hierarchy, so the model then places the walker without its pass counts
+        if variant_has_scrubber() and os.environ.get("KHB_NETLIST", "0") != "1":
             self.handle = dut.g_scrubber.u_scrubber.u_index_walker.u_walker.passes
         self.last = None
         self.listeners = []

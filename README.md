@@ -22,59 +22,73 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
 ## Features
 
 - 16 column ports with four credits each. Admission reserves 64 entries per column and shares a pool of 3,072 under a
-  threshold of 1/16 to 8 times the free pool, with a quota per column. A refusal never stalls another column.
+  threshold of 1/16 to 8 times the free pool, with a quota per column. A refusal never stalls another column while
+  every bank is in service (see the known issues for the exceptions).
 - Four banks of 1,024 records with SECDED data and link words, a coded free list per bank and O(1) release of a
   crossing by splicing its lists onto the free lists.
 - A 512-slot crossing index, SECDED per codeword, on a fixed 8-cycle port frame.
 - Triplicated phase, crossing pointers and trigger-queue bindings, read through one majority gate per bit and rewritten
   every cycle.
+- SECDED-coded usage counters and shared count, with an exact recount of the shared count within 17 cycles of an
+  uncorrectable counter word.
 - A 32-deep trigger queue, windows of 1 to 4 crossings, and read-once crossing runs shared by overlapping windows.
 - One 64-bit output with event and service virtual channels, credit flow control, and at least one service word in
   eight under load.
-- A scrubber with one walker per bank data RAM, per bank link RAM and for the index, corrected write-back in idle
-  slots, an audit of the usage counters and free counts against the index, and bank quarantine with a whole-bank
-  rebuild once no list can refer to the bank.
+- A scrubber with one walker per bank data RAM, per bank link RAM and for the index, each with its own port, corrected
+  write-back in idle slots, an audit of the usage counters and free counts against the index, and bank quarantine with
+  a whole-bank rebuild once no list can refer to the bank. Admission keeps working with one to four banks out of
+  service.
 - APB registers for latency, window, quotas, threshold, scrub interval, readback, reports and counters. Software sees
   the block through `sw/khb_regs.h`.
 - Build options `TRIPLICATE` (three copies or one) and `SCRUBBER`. Without the scrubber a quarantined bank stays out
   of service until reset.
 
 The interface, register map and error behaviour are specified in `doc/interface.rst`. The review findings and the
-tests that cover them are in `doc/design_review.rst`.
+tests that cover them are in `doc/design_review.rst`, and the coverage measure, the cover points and the formal proofs
+in `doc/verification.rst`.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | design sources, `khb.f` (design) and `khb_checkers.f` (bound assertion checkers), lint waivers |
+| `rtl/` | design sources, `khb.f` (design) and `khb_checkers.f` (bound assertion checkers), lint waivers and format flags |
 | `dv/model/` | transaction-level reference model of the block |
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench and tests |
-| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, matcher, output and scrubber |
-| `dv/formal/` | harness that builds the entry-holding units and the timebase at the proof size |
+| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, ingress, matcher, output, registers, scrubber and timebase |
+| `dv/coverage/` | coverage switch of the simulation builds, coverage report and its exclusions |
+| `dv/formal/` | proof harnesses, miters and SymbiYosys tasks at the proof size, and their runner |
+| `dv/gate/` | gate-level runner and cases for the default netlist |
 | `dv/mutants/` | mutant table, its draw script, its runner and the equivalence proof of a surviving mutant |
 | `syn/` | Yosys synthesis script, SDC, OpenSTA script, cell report and three-copy check |
 | `syn/pnr/` | layout flow configuration and SDC, flat-port wrappers of the units, result table script |
-| `doc/` | specification and design review |
+| `doc/` | specification, design review and verification |
 | `sw/` | C register header |
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, eqy, OpenSTA, the ASAP7 platform of
-OpenROAD-flow-scripts (`FLOW_HOME`), Python 3.11 with cocotb 2.1.0, pytest and pytest-xdist. `.ci/run` installs the
-Python packages.
+The tools are Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys 0.69 with `read_slang`, SymbiYosys
+with yices and boolector, eqy, Icarus Verilog 13, OpenSTA, OpenROAD-flow-scripts with its ASAP7 platform
+(`FLOW_HOME`), Python 3.11 with cocotb 2.1.0, pytest and pytest-xdist. `.ci/run` installs the Python packages.
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and the build with `TRIPLICATE=0 SCRUBBER=0` |
+| `make lint` | `verible-verilog-format --verify` on every SystemVerilog file under `rtl/` with the flags in `rtl/lint/verible.flags`, then Verilator `-Wall` and slang on the default build and the build with `TRIPLICATE=0 SCRUBBER=0` |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every unit and top-level test, both builds, fixed seeds, random initial state, assertions on |
-| `make mutants` | applies the mutants of the units in `dv/mutants/units.txt` to copies and runs their tests |
+| `make test` | every unit and top-level test, both builds, fixed seeds, random initial state, assertions on, with instrumented builds that write coverage data (`COVERAGE=0` for plain builds) |
+| `make coverage-report` | line, branch and cover-point coverage of the design from the data of the last `make test`, failing below 90% of lines or branches, on a cover point never hit or on missing data |
+| `make coverage` | `make test` followed by `make coverage-report` |
+| `make formal` | SymbiYosys proofs at 2 banks of 16 entries, one line per property, fails unless every proof passes |
+| `make mutants` | applies every mutant of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test |
 | `make synth` | maps both builds to the ASAP7 RVT slow-corner cells and the platform's fake RAM macros, reports cells per unit, and fails unless every triplicated register keeps three flip-flops per bit (one in the lite build) |
 | `make timing` | OpenSTA times the default netlist at 3,125 ps, slow corner, data pins only with an ideal clock, and fails on negative setup slack |
-| `make formal-elab` | reads the proof harness at 2 banks of 16 entries with Yosys |
+| `make gate` | synthesizes the default build and simulates its netlist in Icarus from X with the ASAP7 RVT cell models and the project's macro models, one case with traffic, a trigger and register reads against the model and one that checks the control outputs in every cycle after reset (`make gate-sim` reruns the simulations on the existing netlist) |
 | `make pnr` | lays out every unit with the OpenROAD flow, one after the other, and prints the table of their results (`make pnr UNITS="bank index"` runs a subset, `make pnr-report` prints the table again) |
+| `make formal-elab` | reads the proof harness at 2 banks of 16 entries with Yosys |
 
-The test command is `make test`. `make synth`, `make timing`, `make formal-elab` and `make pnr` run outside CI.
+The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make elab`, `make formal`, `make mutants`,
+`make test` and `make coverage-report`, and prints the time of each. `make synth`, `make timing`, `make gate`,
+`make pnr` and `make formal-elab` run outside CI because they belong to the release sign-off and take from minutes
+(synthesis, gate level) to hours (layout).
 
 ## Measured results
 
@@ -89,11 +103,15 @@ copies.
 | event latency | first event word within 48 cycles, service channel saturated | 12 cycles at most over 48 events | `top_targets::event_latency` |
 | service latency | reply within 64 cycles, event channel saturated | 32 cycles at most, PREADY held up to 4 cycles | `top_targets::service_latency` |
 | admission capacity | six records per crossing with every column backlogged | 6.00 records per crossing | `top_load::all_columns_saturated` |
-| upsets | one flip every 200 cycles in buffer words, index entries or one pointer copy changes no delivered record | 793 single flips over 20,000 crossings of the loss traffic (data 220, link 219, index 284, pointer copies 70): all 514 events and 2,083 records equal to the model, no event flagged, UNCORRECTABLE 0, no two flips met in one word (0.45 expected per run) | `top_upset_target::upset_target` |
+| upsets | one flip every 200 cycles in buffer words, index entries or one pointer copy changes no delivered record | @UPSETS@ | `top_upset_target::upset_target` |
 | double errors | every injected double error is flagged | data, link, list, column-count and drop-mask double errors in both builds: every one that reaches an event is flagged in its record word or summary and counted, none is delivered as a clean wrong record | `top_upset_target::double_errors` |
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
-| clock | 320 MHz in ASAP7 | worst setup slack +224 ps at 3,125 ps, slow corner, before placement with an ideal clock and no wires (path `paddr` to `prdata`); every unit met | `make timing` |
-| three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit) | `make synth` |
+| coverage | 90% of lines and of branches of the design, every cover point hit | @COVERAGE@ | `make coverage` |
+| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | @FORMAL@ | `make formal` |
+| mutants | every one-line fault of the table killed by its test, at most two waived | @MUTANTS@ | `make mutants` |
+| clock | 320 MHz in ASAP7 | before placement: worst setup slack +221.3 ps and hold slack +32.1 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
+| three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit, from the previous synthesis) | `make synth` |
+| gate level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | default netlist (111,081 cells, 63 macros) in Icarus 13: `ready` rose 1,025 cycles after reset, and `ready`, `column_credit`, `out_valid`, `out_channel`, `pready` and `pslverr` were known in all 1,539 cycles from the end of reset to 512 cycles after `ready` rose and at their reset values in all 16 reset cycles. The traffic case delivered 11 records in one event of window 2, and its 13 event words, 1 readback reply and 71 APB accesses equal the model | `make gate` |
 
 The lite build runs the same loss traffic with 807 single flips in memories only (`top_upset_target::upset_target_lite`).
 Without a scrubber a flip stays in its word until the word is read and rewritten, so flips accumulate in words that
@@ -101,19 +119,35 @@ are never read again. The run shows that every delivered record still equals the
 one word were rewritten by appends before any read, and that at the end the memories hold exactly the flips the test
 left in them (10 single flips).
 
-Synthesis (`make synth`) gives 108,132 cells with 15,233 flip-flops and 63 macros (32 `fakeram_256x64`, 31
-`fakeregfile_128x64`) in the default build, and 99,768 cells with 13,753 flip-flops in the lite build. The trigger
-matcher is the largest unit with 43,238 cells.
+Synthesis (`make synth`) gives 111,081 cells with 15,708 flip-flops and 63 macros (32 `fakeram_256x64`, 31
+`fakeregfile_128x64`) in the default build. The trigger matcher is the largest unit with 43,059 cells. The lite build
+was last synthesized before the changes of this release, at 99,768 cells.
 
-Walker passes at SCRUB_INTERVAL 0 under the loss traffic take 2,490 cycles (data), 3,478 cycles (link) and 1,404 cycles
-(index), measured by `top_upset_target::upset_target`.
+Walker passes at SCRUB_INTERVAL 0 under the loss traffic take @PASSES@, measured by
+`top_upset_target::upset_target`. With one flip every 200 cycles they give an expected 0.25 meetings of two flips in
+one word per 20,000-crossing run.
+
+With banks out of service, admission takes 5.97 records per crossing with one bank out, 4.00 with two and 2.02 with
+three when every column is backlogged (`dv/unit/admission::banks_out_full_rate`), because a bank refills its two-entry
+prefetch only after the appends that emptied it.
+
+The gate-level check simulates the default netlist with the ASAP7 RVT cell models of the platform and the project's
+models of `fakeram_256x64` and `fakeregfile_128x64`. No source gives a register or a macro word an initial value, and
+the runner refuses a source that does, so every flip-flop and memory word starts at X. The simulation is zero-delay,
+because Icarus does not apply the specify blocks.
 
 `make mutants` applies the one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs) to copies of the tree. The
 first 30 were drawn by `dv/mutants/draw.py` from the seed `koshiki-first-draw` before the scrubber existed, and M31 to
-M34 from the scrubber's files with the seed `koshiki-scrubber-draw`. M32 survived its first test
-(`audit_repairs_usage`) and is killed by `top_load::quota_change_pool_full`, which is now its test. M33 is proved
-equivalent to the original by eqy (`dv/mutants/equivalence/prove.sh M33`), because its extra loop pass writes only an
-index that does not exist. M19 is waived (see below). Every other mutant is killed by its test.
+M34 from the scrubber's files with the seed `koshiki-scrubber-draw`. M31 left the table when the alternation of the
+bank's two walkers was removed and its line was gone. M32 survived its first test (`audit_repairs_usage`) and is
+killed by `top_load::quota_change_pool_full`, which is now its test. M33 is proved equivalent to the original by eqy
+(`dv/mutants/equivalence/prove.sh M33`), because its extra loop pass writes only an index that does not exist. M30
+left the table when the ingress error count was rewritten and its line was gone, and M35 was drawn in its place from
+the ingress files with the seed `koshiki-ingress-draw`. M35 changes the reset value of the register in which the
+ingress keeps the previous cycle's `ready`. The block never shows it, because `ready` stays low for at least 1,024
+cycles after reset, so M35 survived `top_smoke::smoke`. It is killed by the ingress unit test
+`credit_grant_after_reset`, which raises `ready` in the first cycle after reset and is now its test. M19 is waived
+(see below).
 
 ## Place and route
 
@@ -165,8 +199,9 @@ timing exception in the SDC.
 
 ### Results
 
-`make pnr` gave the following, with cells counted after the flow's synthesis (macros included),
-the area of the placed instances, and slack in ps.
+`make pnr` gave the following. The bank layout used the bank RTL from before its split into three modules and before
+its two walkers got their own ports, and the other four units used their current RTL. Cells are counted after the
+flow's synthesis (macros included), with the area of the placed instances, and slack in ps.
 
 | unit | size | cells | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -176,7 +211,7 @@ the area of the placed instances, and slack in ps.
 | service | whole | 1,128 | 170 | 912.4 | 41.0 | 957.7 | 30.8 | 0 | 0 | pass |
 | release | whole | 1,502 | 233 | 382.2 | 35.6 | 725.5 | 28.3 | 0 | 0 | pass |
 
-The admission run was stopped in detailed routing for lack of time. After global routing its worst
+The admission run was stopped in detailed routing before it finished. After global routing its worst
 slack at WC was 9.9 ps for setup and 6.9 ps for hold, on estimated wires, and its setup path runs
 from `audit_reload_column` through the usage reload into the coded register of the shared pool
 register. The crossing index, ingress, registers, scrubber and the four matcher sub-units have not
@@ -187,19 +222,19 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 
 | item | state |
 | --- | --- |
-| formal proofs | Not written. `make formal-elab` shows that the harness builds at 2 banks of 16 entries, but the SymbiYosys proofs of the entry and pointer-copy invariants do not exist yet. The same properties run as concurrent assertions in simulation only. |
-| coverage | `make coverage` does not exist yet. |
-| layout coverage | `make pnr` has laid out the bank, timebase, output, service and release. The admission run did not finish, and the crossing index, ingress, registers, scrubber and the four matcher sub-units have not been run. |
-| matcher layout | The logic of the trigger matcher around its four sub-units (trigger skid buffer, event buffer and run descriptor RAMs, release gate) is in no layout. |
-| paths through a unit | A unit's port budgets leave one third of the period for a path from an input to an output, and each neighbour may spend two thirds on its side, so passing unit layouts do not prove such a path in `khb_top`. The bank has one (`splice_list` to `scrub_corrected`, its worst setup path at WC). `make timing` times these paths across units, without wires. |
-| timing | Measured before placement only, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths in the slow-corner figure use typical macro timing. The index read-slot register drives 140 fF with a 1 ns slew before buffering. |
-| RAM read during write | The 1R1W wrapper's simulation model returns the old word on a read of the address written in the same cycle. The platform's macro files do not define this behaviour. |
-| shared count upset | A double error in the shared pool count is never repaired, so decisions above the reserve use a wrong pool count until reset. Reloading it at the end of a trusted audit pass is the intended fix (design review S-4). |
-| prefetched link word | A double error in the link word of an entry that is already in a bank's prefetch quarantines the bank, although the word is never read again (design review S-5). |
-| walker pace | The data and link walkers of a bank share one scrub request, so their passes take about twice the plan's 1,200 and 1,700 cycles, and the expected number of two flips meeting in one word is 0.45 per 20,000-crossing run instead of about 0.25 (design review S-6). |
-| one bank left | Admission with three banks out of service, when six records below the reserve in one crossing can outrun the last bank's prefetch, is neither specified nor tested (design review S-7). |
-| quarantine test stimulus | `top_quarantine::quarantine_rebuild` picks the list to break by reading the index list word in the design, and takes the number of records lost behind the break from its count. The model itself only requires that the lost records are a subset with their columns flagged. |
-| model of unused slots | The model still places a double error in an index slot that holds no crossing in the next crossing that uses the slot, although the walker rewrites such a slot as zeros. `top_upsets::idle_slot_double_error` deposits far enough ahead for the walker to come first and opens only the UNCORRECTABLE[8] range in the model itself. |
+| layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
+| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to depth 81, which ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
+| reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve (design review R3-1). The admission checker's `reserve_finds_an_entry` assertion would fail on such a record, and no test builds the case. |
+| usage counter upset | A double error in one usage counter is counted, and the recount makes the shared count follow the stored value. Until the audit reloads the column (until reset in the lite build), a value too high closes the pool for every column and one too low can admit beyond the pool and deny another column its reserve (design review R3-4). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
+| refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a usage return or a quota change in force at its decision would admit it (R3-15). |
+| admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
+| free-list registers in one cycle | `top_quarantine::free_list_registers_same_cycle` fails as expected in both builds: double errors in the free-list registers of three banks found in one cycle quarantine all three banks, but UNCORRECTABLE[11] counts one word instead of three. |
+| unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, and the default arm of the audit state machine only after an upset of its state. The common unit testbench does not take the coverage switch, so its runs are not measured. |
+| timing | `make timing` is before placement, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths use typical macro timing at every corner, also in layout. |
+| gate level | The traffic case of `make gate` is small (one window, no refusals, no upsets), and the lite build is not simulated at gate level. A netlist has no hierarchy, so the testbench runs it without the pointer and walker probes (`KHB_NETLIST=1`). |
 | mutant M19 | Waived as equivalent by reasoning, not proved by eqy: the reset value of the bank's `head_pending` is never observed because every reset starts the relink sweep (`dv/mutants/waived.tsv`). |
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
-| CI time | `.ci/run` takes longer than the ten-minute aim, most of it in the mutant runs and the two 20,000-crossing upset runs. |
+| CI time | @CITIME@ |
+
+Release 1.0 is not reached yet: layout has not passed for every unit, the entry invariant is proved only to a bounded
+depth short of a release, and R3-1 denies a column its reserve in a corner of a full buffer.
