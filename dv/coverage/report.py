@@ -194,15 +194,26 @@ def report(data_folder, exclusion_file, uncovered_file):
                 merged.add(source, fields, count)
                 groups[group].add(source, fields, count)
 
+    # a module made only of instances and continuous assignments has nothing that Verilator counts
+    structural = []
     for source in design:
-        if re.search(r"^\s*module\b", (REPOSITORY / source).read_text(), re.MULTILINE):
-            if not any(key[0] == source for key in merged.lines):
-                failures.append(f"{source} has no coverage points in the data")
+        text = (REPOSITORY / source).read_text()
+        if not re.search(r"^\s*module\b", text, re.MULTILINE):
+            continue
+        if not re.search(r"\balways(_ff|_comb|_latch)?\b", text):
+            structural.append(source)
+            continue
+        if not any(key[0] == source for key in merged.lines):
+            failures.append(f"{source} has no coverage points in the data")
 
     excluded = read_exclusions(exclusion_file, design, merged)
 
     print("coverage of the design files of rtl/khb.f")
     print()
+    for source in structural:
+        print(f"  {source} holds no always block, so it has no line or branch to count")
+    if structural:
+        print()
     print("per file, all runs merged")
     for source in sorted({key[0] for key in merged.lines}):
         print(f"  {source:42s} {figure_text(merged.figures(excluded, {source}))}")
