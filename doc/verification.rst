@@ -128,20 +128,22 @@ together with the other cover properties of the checkers.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` over 215 tests (214
-passed and one expected failure, listed as a known issue in the README). The
-36 excluded lines are the constant functions that build the SECDED matrices
-and the check width (``khb_pkg``, ``khb_secded_encode``,
-``khb_secded_decode``). They are evaluated at elaboration to set parameters
-and never run during simulation.
+The figures below were measured by ``make test`` and ``make coverage-report``
+in CI over 278 tests, of which two are expected failures listed as known
+issues in the README. The 36 excluded lines are the constant functions that
+build the SECDED matrices and the check width (``khb_pkg``,
+``khb_secded_encode``, ``khb_secded_decode``). They are evaluated at
+elaboration to set parameters and never run during simulation. The scrubber's
+top module ``khb_scrubber`` holds only instances and continuous assignments,
+so Verilator counts nothing in it, and the report names it as structural.
 
 =================================== ================= =================
 runs                                lines             branches
 =================================== ================= =================
-top level, default build            1,525 of 1,538    646 of 657
-top level, lite build               1,320 of 1,345    541 of 559
-unit tests                          1,375 of 1,444    571 of 617
-all runs merged                     1,534 of 1,538    653 of 657
+top level, default build            1,549 of 1,560    649 of 659
+top level, lite build               1,352 of 1,374    549 of 566
+unit tests                          1,407 of 1,466    579 of 619
+all runs merged                     1,556 of 1,560    655 of 659
                                     (99.7%)           (99.4%)
 =================================== ================= =================
 
@@ -150,21 +152,20 @@ Every unit reaches 100% of its lines and branches except these:
 =========== =============== =============== ==================================================
 unit        lines           branches        not reached
 =========== =============== =============== ==================================================
-bank        259 of 260      100 of 101      a free-list pop, one cycle after its issue, on the
+bank        255 of 256      92 of 93        a free-list pop, one cycle after its issue, on the
                                             free-list tail while a splice writes the tail's
                                             link
-common      70 of 70        36 of 37        a coded register that holds an uncorrectable word
-                                            and is not loaded in the cycle
-scrubber    190 of 193      96 of 98        the default arms of the audit and rebuild state
+common      70 of 70        38 of 39        the X that the 1R1W model returns when its ports
+                                            meet, which the RAM checker forbids
+scrubber    183 of 186      91 of 93        the default arms of the audit and rebuild state
                                             machines
 =========== =============== =============== ==================================================
 
 The default arm of the rebuild state machine cannot be taken, because its four
 states use every code of the 2-bit state. The default arm of the audit state
 machine is taken only from one of the three unused codes of its state, which no
-test can put there. The coded register case is exercised by the common unit
-testbench, whose build does not take the coverage switch, and the top-level
-tests of that run had no access path into the coded registers.
+test can put there. The X of the 1R1W model is a simulation guard that the
+design never reaches, because the ports never meet on one word.
 
 The cover points that the first coverage runs missed are hit by these cases.
 

@@ -90,6 +90,10 @@ The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make elab`, `
 `make pnr` and `make formal-elab` run outside CI because they belong to the release sign-off and take from minutes
 (synthesis, gate level) to hours (layout).
 
+`.ci/run` took 1,583 s on an 8-core machine, not counting the pip install: `make formal` 582 s with one proof at a
+time, `make mutants` 587 s, `make test` 367 s, and lint, elab and the coverage report under a minute together. CI now
+runs two proofs at a time, which has not been timed yet.
+
 ## Measured results
 
 Simulation figures come from `make test` (cocotb on Verilator, fixed seeds), in the default build unless the line says
@@ -103,12 +107,12 @@ copies.
 | event latency | first event word within 48 cycles, service channel saturated | 12 cycles at most over 48 events | `top_targets::event_latency` |
 | service latency | reply within 64 cycles, event channel saturated | 32 cycles at most, PREADY held up to 4 cycles | `top_targets::service_latency` |
 | admission capacity | six records per crossing with every column backlogged | 6.00 records per crossing | `top_load::all_columns_saturated` |
-| upsets | one flip every 200 cycles in buffer words, index entries or one pointer copy changes no delivered record | @UPSETS@ | `top_upset_target::upset_target` |
+| upsets | one flip every 200 cycles in buffer words, index entries or one pointer copy changes no delivered record | 793 single flips over 20,000 crossings of the loss traffic (data 220, link 219, index 284, pointer copies 70): all 514 events and 2,083 records equal to the model, no event flagged, UNCORRECTABLE 0, no two flips met in one word (0.25 expected per run) | `top_upset_target::upset_target` |
 | double errors | every injected double error is flagged | data, link, list, column-count and drop-mask double errors in both builds: every one that reaches an event is flagged in its record word or summary and counted, none is delivered as a clean wrong record | `top_upset_target::double_errors` |
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
-| coverage | 90% of lines and of branches of the design, every cover point hit | @COVERAGE@ | `make coverage` |
-| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | @FORMAL@ | `make formal` |
-| mutants | every one-line fault of the table killed by its test, at most two waived | @MUTANTS@ | `make mutants` |
+| coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,556 of 1,560 (99.7%), branches 655 of 659 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
+| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (197 s), and the trigger order of the queue (33 s), proved by k-induction of length 1; entry invariant bounded to depth 81 (350 s), which ends before the first release (see known issues) | `make formal` |
+| mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
 | clock | 320 MHz in ASAP7 | before placement: worst setup slack +221.3 ps and hold slack +32.1 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit, from the previous synthesis) | `make synth` |
 | gate level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | default netlist (111,081 cells, 63 macros) in Icarus 13: `ready` rose 1,025 cycles after reset, and `ready`, `column_credit`, `out_valid`, `out_channel`, `pready` and `pslverr` were known in all 1,539 cycles from the end of reset to 512 cycles after `ready` rose and at their reset values in all 16 reset cycles. The traffic case delivered 11 records in one event of window 2, and its 13 event words, 1 readback reply and 71 APB accesses equal the model | `make gate` |
@@ -123,7 +127,7 @@ Synthesis (`make synth`) gives 111,081 cells with 15,708 flip-flops and 63 macro
 `fakeregfile_128x64`) in the default build. The trigger matcher is the largest unit with 43,059 cells. The lite build
 was last synthesized before the changes of this release, at 99,768 cells.
 
-Walker passes at SCRUB_INTERVAL 0 under the loss traffic take @PASSES@, measured by
+Walker passes at SCRUB_INTERVAL 0 under the loss traffic take 1,176 cycles (data), 1,584 cycles (link) and 1,404 cycles (index), measured by
 `top_upset_target::upset_target`. With one flip every 200 cycles they give an expected 0.25 meetings of two flips in
 one word per 20,000-crossing run.
 
@@ -234,7 +238,6 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | gate level | The traffic case of `make gate` is small (one window, no refusals, no upsets), and the lite build is not simulated at gate level. A netlist has no hierarchy, so the testbench runs it without the pointer and walker probes (`KHB_NETLIST=1`). |
 | mutant M19 | Waived as equivalent by reasoning, not proved by eqy: the reset value of the bank's `head_pending` is never observed because every reset starts the relink sweep (`dv/mutants/waived.tsv`). |
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
-| CI time | @CITIME@ |
 
 Release 1.0 is not reached yet: layout has not passed for every unit, the entry invariant is proved only to a bounded
 depth short of a release, and R3-1 denies a column its reserve in a corner of a full buffer.
