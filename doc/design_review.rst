@@ -105,8 +105,9 @@ First review
      - With one walker over every memory, single flips every 200 cycles
        build about two double errors per run.
      - minor
-     - One walker per memory using every idle slot. The specification states
-       the expected number of such words per run, 0.45 with the measured pass
+     - One walker per memory using every idle slot, with the data and link
+       walkers of a bank on their own ports (S-6). The specification states
+       the expected number of such words per run, 0.25 with the measured pass
        times.
      - ``top_upset_target::upset_target`` at SCRUB_INTERVAL 0 counts the
        coincidences (none in its run) and reports the pass times and the
