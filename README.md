@@ -92,7 +92,7 @@ The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make elab`, `
 
 `.ci/run` took 1,583 s on an 8-core machine, not counting the pip install: `make formal` 582 s with one proof at a
 time, `make mutants` 587 s, `make test` 367 s, and lint, elab and the coverage report under a minute together. CI now
-runs two proofs at a time, which has not been timed yet.
+runs two proofs at a time (`make formal FORMAL_JOBS=2`), which took 377 s on its own on the same machine.
 
 ## Measured results
 
