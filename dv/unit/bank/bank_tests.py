@@ -1039,9 +1039,9 @@ async def scrub_meets_append(dut):
         )
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
-async def scrub_meets_splice(dut):
-    bench = BankBench(dut, 23)
+async def splice_bench(dut, seed):
+    """A bank with 40 two-entry lists to splice, and a function that names the next one with its splice."""
+    bench = BankBench(dut, seed)
     await bench.start()
     await bench.append_many([f"splice{index // 2}" for index in range(80)])
     await bench.idle(SETTLE_CYCLES)
@@ -1050,6 +1050,23 @@ async def scrub_meets_splice(dut):
     def splice_next():
         name = next(spare)
         return name, lambda: bench.splices.append(name)
+
+    return bench, splice_next
+
+
+def spliced_to(head):
+    """A clean link word that names head, as a splice writes it."""
+
+    def spliced(word):
+        kind, data = classify(word, LINK_CODE_W)
+        return kind == "clean" and unpack_link(data)[0] == head
+
+    return spliced
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def scrub_meets_splice(dut):
+    bench, splice_next = await splice_bench(dut, 23)
 
     tail = bench.model.free[-1]
     scrub_read, scrub_writeback = await calibrate_scrub(bench, 1, tail, 4)
@@ -1065,11 +1082,7 @@ async def scrub_meets_splice(dut):
         await bench.step()
         watch, result, counted = await watched(bench, 1, tail, scrub_at, splice_at, splice)
 
-        def spliced(word, head=head):
-            kind, data = classify(word, LINK_CODE_W)
-            return kind == "clean" and unpack_link(data)[0] == head
-
-        orders.add(judge_write(watch, result, counted, 1, spliced))
+        orders.add(judge_write(watch, result, counted, 1, spliced_to(head)))
         bench.reads.append(Expect(tail, next_entry=head))
         await bench.drain(50)
     require_orders(orders, ("before the read", "between read and write-back", "after the write-back"), "splice")
@@ -1371,15 +1384,7 @@ async def both_scrubs_meet_append(dut):
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def both_scrubs_meet_splice(dut):
-    bench = BankBench(dut, 30)
-    await bench.start()
-    await bench.append_many([f"splice{index // 2}" for index in range(80)])
-    await bench.idle(SETTLE_CYCLES)
-    spare = iter(sorted(bench.model.lists))
-
-    def splice_next():
-        name = next(spare)
-        return name, lambda: bench.splices.append(name)
+    bench, splice_next = await splice_bench(dut, 30)
 
     scrub_read, scrub_writeback = await calibrate_both(bench, bench.model.free[-1])
     _, splice = splice_next()
@@ -1395,11 +1400,7 @@ async def both_scrubs_meet_splice(dut):
         await bench.step()
         outcome = await watched_ports(bench, (0, 1), tail, scrub_at, splice_at, splice)
 
-        def spliced(word, head=head):
-            kind, data = classify(word, LINK_CODE_W)
-            return kind == "clean" and unpack_link(data)[0] == head
-
-        orders.add(judge_write(*outcome[1], 1, spliced))
+        orders.add(judge_write(*outcome[1], 1, spliced_to(head)))
         watch, result, counted = outcome[0]
         where = f"data word {tail}, accesses {watch.events}, scrub {result}"
         check_writeback_alone(where, watch, result, counted, 0, originals[0])
