@@ -498,7 +498,7 @@ bits     field            contents
 ======== ================ ============================================
 63:62    word_type        2
 61:54    tag              trigger tag
-53       uncorrectable    an index, link or data word read for the event was uncorrectable
+53       uncorrectable    an index, link, data or run descriptor word read for the event, or its trigger queue entry, was uncorrectable
 52       trigger_lost     a trigger was lost since the previous summary was formed
 51       crossing_lost    a crossing of the window was marked lost at its slot deadline
 50:25    reserved         zero
@@ -928,10 +928,10 @@ event on a slot that the walker reads later is already in what it reads.
 
 A pass starts when the walker reads slot 0 and the audit is idle. From then on
 the walker does not start another pass until the audit has finished. The audit
-waits four cycles after the last slot, checks the free counts in the next cycle
-in which release does not clear a slot, and then compares the 16 usage sums
-with the usage counters, one column per cycle. A pass therefore adds about 21
-cycles to the 512 walker steps.
+checks the free counts four cycles after the walker is presented the last slot,
+or in the first later cycle in which release does not clear a slot, and then
+compares the 16 usage sums with the usage counters, one column per cycle. A
+pass therefore adds about 21 cycles to the 512 walker steps.
 
 Trusted pass
 ^^^^^^^^^^^^
@@ -940,8 +940,8 @@ The sums of a pass are used only when all of these hold:
 
 * The slots came in the order 0 to 511, and no slot was read outside the pass.
 * Every slot whose column-count codeword was uncorrectable when the walker read
-  it was released later in the same pass, and there were at most four such
-  slots.
+  it was released later in the same pass, with the codeword still
+  uncorrectable, and there were at most four such slots.
 * No slot that the walker read with good column counts was released later in
   the pass with uncorrectable column counts.
 * No column sum fell below zero or rose above 4,096.
@@ -1049,8 +1049,9 @@ zero.
 Reset
 -----
 
-The block has one reset, ``rst_n``, and every register of the block is in it.
-The table gives the outputs while ``rst_n`` is low.
+The block has one reset, ``rst_n``, and every control register of the block
+is in it. Memory words and data registers that are always written before they
+are read are not reset. The table gives the outputs while ``rst_n`` is low.
 
 ============== ==================================================
 output         during reset
@@ -1107,31 +1108,32 @@ Test access
 -----------
 
 Tests can deposit upsets in the storage arrays and register copies below
-``khb_top``. The arrays are the ``memory`` arrays of the RAM wrappers and the
-``copy`` arrays of the triplicated registers.
+``khb_top``. The arrays are the ``memory`` arrays of the RAM wrappers, the
+``stored`` codewords of the coded registers and the ``copy`` arrays of the
+triplicated registers.
 
-================================================= ========================================
-path below khb_top                                codeword
-================================================= ========================================
-g_bank[b].u_bank.u_data_ram.memory[entry]         {check (7), record_t (40)}
-g_bank[b].u_bank.u_link_ram.memory[entry]         {check (6), link_t (next 10, column 4)}
-u_index.g_list[b].u_list_ram.memory[slot]         {check (7), list_t (head 10, tail 10, count 10)}
-u_index.u_count_ram.memory[slot]                  {check (8), 16 column counts of 6 bits}
-u_index.u_drop_ram.memory[slot]                   {check (6), drop mask (16)}
-u_matcher.u_event_ram.memory[index]               {check (7), data error (1), column (4), record_t (40)}
-u_matcher.u_run_ram.memory[run]                   {check (7), length (9), truncated (16), error, lost}
-u_matcher.u_trigger_queue.g_entry[i].u_entry      trigger queue entry i, SECDED word of tag and crossing
-u_matcher.u_trigger_queue.g_entry[i].u_binding    copy[0..2] of {window_less_one (2), first_run (7)}
-u_admission.u_usage.g_usage[c].u_usage.stored     {check (6), usage of column c (13)}
-g_bank[b].u_bank.u_free_list.u_free_head.stored   {check (5), free-list head entry (10)}
-g_bank[b].u_bank.u_free_list.u_free_tail.stored   {check (5), free-list tail entry (10)}
-g_bank[b].u_bank.u_free_list.u_free_count.stored  {check (5), free count of bank b (11)}
-u_admission.u_usage.u_shared.stored               {check (6), shared count (13)}
-u_timebase.u_write_ptr.copy[i]                    write pointer copy i
-u_timebase.u_trigger_ptr.copy[i]                  trigger pointer copy i
-u_timebase.u_expiry_ptr.copy[i]                   expiry pointer copy i
-u_timebase.u_phase.copy[i]                        phase copy i
-================================================= ========================================
+===================================================== ========================================
+path below khb_top                                    codeword
+===================================================== ========================================
+g_bank[b].u_bank.u_data_ram.memory[entry]             {check (7), record_t (40)}
+g_bank[b].u_bank.u_link_ram.memory[entry]             {check (6), link_t (next 10, column 4)}
+u_index.g_list[b].u_list_ram.memory[slot]             {check (7), list_t (head 10, tail 10, count 10)}
+u_index.u_count_ram.memory[slot]                      {check (8), 16 column counts of 6 bits}
+u_index.u_drop_ram.memory[slot]                       {check (6), drop mask (16)}
+u_matcher.u_event_ram.memory[index]                   {check (7), data error (1), column (4), record_t (40)}
+u_matcher.u_run_ram.memory[run]                       {check (7), length (9), truncated (16), error, lost}
+u_matcher.u_trigger_queue.g_entry[i].u_entry.stored   {check (6), tag (8), crossing (9)}
+u_matcher.u_trigger_queue.g_entry[i].u_binding        copy[0..2] of {window_less_one (2), first_run (7)}
+u_admission.u_usage.g_usage[c].u_usage.stored         {check (6), usage of column c (13)}
+g_bank[b].u_bank.u_free_list.u_free_head.stored       {check (5), free-list head entry (10)}
+g_bank[b].u_bank.u_free_list.u_free_tail.stored       {check (5), free-list tail entry (10)}
+g_bank[b].u_bank.u_free_list.u_free_count.stored      {check (5), free count of bank b (11)}
+u_admission.u_usage.u_shared.stored                   {check (6), shared count (13)}
+u_timebase.u_write_ptr.copy[i]                        write pointer copy i
+u_timebase.u_trigger_ptr.copy[i]                      trigger pointer copy i
+u_timebase.u_expiry_ptr.copy[i]                       expiry pointer copy i
+u_timebase.u_phase.copy[i]                            phase copy i
+===================================================== ========================================
 
 Codewords are systematic Hsiao codes with the check bits above the data, and
 the all-zero word is a valid codeword of zero data. Data bit j has the j-th
@@ -1173,8 +1175,9 @@ zero after reset and wraps. It counts up in the cycle after its walker was
 granted the last address of its memory, so the cycles between two counts are
 the time of one pass. A meeting counter counts the cycles in which a scrub
 correction on its way to the write-back meets another request on the same word.
-The meeting counters exist only when the checkers are compiled, count from the
-start of the simulation through any reset and saturate at 65,535.
+The meeting counters exist only when the checkers are compiled. They start at
+zero, count outside reset from the first reset on, keep their value through
+later resets and saturate at 65,535.
 
 ====================================================== ==========================================================
 path below khb_top                                     contents
@@ -1191,13 +1194,15 @@ g_bank[b].u_bank.u_checker.release_meetings            corrections met by the re
 Proof sizes
 -----------
 
-Formal proofs run on the harness ``khb_proof_harness`` (``dv/formal``), which
-contains the timebase, admission, the crossing index, two banks, release and
-the crossing reader with their interfaces, and takes every other input from its
-ports. The proof sizes are selected by defining ``KHB_PROOF_SIZE`` when
-``khb_pkg`` is read. The define changes only the base constants below, and
-every other size is derived from them as in the default build, so the 16
-column reserves still equal one bank and the shared pool holds the rest.
+The entry proof runs on the harness ``khb_proof_harness`` (``dv/formal``),
+which contains the timebase, admission, the crossing index, two banks, release
+and the crossing reader with their interfaces, and takes every other input from
+its ports. The pointer-copy and queue-order proofs run on the timebase or the
+trigger queue alone. Every proof reads ``khb_pkg`` with ``KHB_PROOF_SIZE``
+defined, which selects the proof sizes. The define changes only the base
+constants below, and every other size is derived from them as in the default
+build, so the 16 column reserves still equal one bank and the shared pool holds
+the rest.
 Without the define the package gives the default sizes, and the harness does
 not elaborate. ``make formal-elab`` reads the harness at the proof size.
 
