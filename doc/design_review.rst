@@ -9,8 +9,11 @@ covers it. Every named test runs in ``make test`` and passes, and a row whose
 test or run does not exist yet says so.
 
 Test names are ``module::testcase`` for the top-level cocotb tests in
-``dv/tests`` (run in both builds) and ``dv/unit/<unit>::testcase`` for unit
-tests.
+``dv/tests`` and ``dv/unit/<unit>::testcase`` for unit tests. A top-level test
+runs in both builds unless ``dv/tests/test_top.py`` limits it to one, as it
+does for ``top_upsets::idle_slot_double_error`` and
+``top_upset_target::upset_target`` (default build only) and for the two
+shared-count cases of S-4.
 
 First review
 ------------
