@@ -746,9 +746,10 @@ quarantines the bank.
 
 A read-modify-write of a protected word never re-encodes a word that decoded
 as uncorrectable. The stored bits are kept and the error action of that word is
-taken. A quarantined bank takes no new records and its prefetched entries are
-dropped. Its lists are still read and released but not returned to its free
-list. The pool capacity drops by 1,024 for every bank out of service.
+taken. A quarantined bank takes no new records. Its prefetched entries are
+offered to no later record, take only the appends decided before the
+quarantine and are dropped by the rebuild. Its lists are still read and
+released but not returned to its free list. The pool capacity drops by 1,024 for every bank out of service.
 
 Requests that meet
 ------------------
