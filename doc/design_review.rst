@@ -82,7 +82,7 @@ First review
      - ``ready`` is low in reset and in the relink sweep. Senders clear their
        credits while it is low, and the block grants four per column when it
        rises. The receiver grants its free words.
-     - ``top_reset::reset_mid_traffic``
+     - ``top_reset::reset_mid_traffic`` and ``top_reset::ports_at_ready_rise``
    * - DR-7
      - Six triggers of window 4 in consecutive crossings. A matcher that
        re-reads shared crossings for every event falls behind and abandons an
