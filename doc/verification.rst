@@ -19,14 +19,15 @@ builds, merged. The bound checkers are not measured, and neither are the
 simulation models of the platform macros (``fakeram_256x64``,
 ``fakeregfile_128x64``), which are not in ``rtl/khb.f``.
 
-Setting ``KHB_COVERAGE=1`` adds ``--coverage-line`` and ``--coverage-user`` to
-every Verilator build of the top-level and unit testbenches. The instrumented
+The environment variable ``KHB_COVERAGE=1`` adds ``--coverage-line`` and
+``--coverage-user`` to every Verilator build of the top-level and unit testbenches. The instrumented
 builds are placed in ``build/coverage``, apart from the plain ones, and every
 simulation run writes its own data file to ``build/coverage/data``. A run
 deletes its data file before it starts, so a run that dies leaves no data.
 Toggle coverage is not collected. ``make coverage-report`` reads the data of
-an earlier instrumented run (``make test KHB_COVERAGE=1``) without running the
-suite again.
+an earlier instrumented run (``make test``) without running the
+suite again. ``make test`` sets the variable from the make variable
+``COVERAGE``, which is 1 unless it is given as 0.
 
 The report (``dv/coverage/report.py``) merges the data files by source line.
 The two figures are defined on Verilator's coverage points as follows:
@@ -217,7 +218,7 @@ cases that get it.
 An instrumented run takes about as long as a plain one, because the
 simulations spend most of their time in the Python testbench. The 62
 top-level simulations took 1,670 s instrumented and 2,157 s plain on a shared
-machine whose load varied by more than that. ``make test KHB_COVERAGE=1``
+machine whose load varied by more than that. ``make test``
 followed by ``make coverage-report`` therefore gives the test results and the
 coverage report from one run of the suite.
 
