@@ -85,6 +85,12 @@ checks the output.  The free points are these:
   has reloaded it ``AUDIT_PASSES`` walker passes later.  A pass is taken to
   last at most one index step per crossing, or one per scrub interval when
   that is longer.
+* a usage counter with a double error is decided with its stored bits
+  until the audit reloads it, which may happen from the first audit
+  compare after the deposit up to ``AUDIT_TAIL`` cycles after the second
+  index pass that ends after it.  Without the index pass reports the
+  reload may come at any time up to the limit above, and without a
+  scrubber it never comes.
 """
 
 from __future__ import annotations
@@ -149,6 +155,8 @@ REBUILD_CYCLES = BANK_DEPTH
 REBUILD_LIMIT = BANK_DEPTH + 2 * PHASES
 AUDIT_PASSES = 2
 RECOUNT_CYCLES = 16
+AUDIT_TAIL = 48
+USAGE_W = 13
 SHARED_READ_LAG = (0, 1)
 PREFETCH_DEPTH = 2
 PREFETCH_SETTLE = PHASES
@@ -456,6 +464,14 @@ class _Event:
         self.pulses = None
 
 
+@dataclass
+class _UsageUpset:
+    cycle: int
+    column: int
+    delta: Range
+    first: tuple
+
+
 class _Loss:
     def __init__(self, cycle, maybe):
         self.cycle = cycle
@@ -528,6 +544,7 @@ class KhbModel:
         self.repairs = []
         self.passes_monitored = False
         self.recounts = []
+        self.usage_upsets = []
         self.relaxed_takes = []
         self.admitted_since_ready = 0
         self.prefetched_deposits = []
@@ -679,6 +696,41 @@ class KhbModel:
                 released = max(released, sum(slot.count_high))
         held = sum(usage_high) + released
         return held < BANK_DEPTH * (NUM_BANKS - possible_out), True
+
+    def _usage(self, decided: int) -> tuple:
+        """Lowest and highest usage of every column, with stored usage upsets, for decision cycle ``decided``."""
+        usage_low = [self.total_low[c] - self.gone_low[c] for c in range(NUM_COLUMNS)]
+        usage_high = [self.total_high[c] - self.gone_high[c] for c in range(NUM_COLUMNS)]
+        for upset in self.usage_upsets:
+            if decided < upset.first[0]:
+                continue
+            earliest, latest = self._reload_window(upset)
+            if upset.first[1] <= decided < earliest:
+                usage_low[upset.column] += upset.delta.low
+            if decided <= latest:
+                usage_high[upset.column] += upset.delta.high
+        return usage_low, usage_high
+
+    def _reload_window(self, upset) -> tuple:
+        """First and last decision cycle that may see the audit reload of a usage upset."""
+        if not self.scrubber:
+            return INFINITY, INFINITY
+        cycle = upset.cycle
+        if not self.passes_monitored:
+            return cycle, cycle + self._audit_limit(cycle)
+        before = [end for end in self.index_passes if end <= cycle]
+        after = [end for end in self.index_passes if end > cycle]
+        if before and cycle <= before[-1] + AUDIT_TAIL:
+            earliest = cycle
+        else:
+            earliest = after[0] + 1 if after else INFINITY
+        latest = after[1] + AUDIT_TAIL if len(after) >= 2 else INFINITY
+        return earliest, latest
+
+    def usage_reloaded_by(self):
+        """Last decision cycle that may still see a stored usage upset, None while it is not known."""
+        latest = max((self._reload_window(upset)[1] for upset in self.usage_upsets), default=None)
+        return None if latest is None or latest == INFINITY else latest
 
     def _shared_trust(self, decided: int) -> tuple:
         """Whether the shared count is surely and possibly trusted in decision cycle ``decided``."""
@@ -998,8 +1050,7 @@ class KhbModel:
         # a take in phase 7 is decided after the boundary, with the next crossing's configuration
         config = self._config_at(crossing + 1 if phase == PHASES - 1 else crossing)
         capacity_low, capacity_high = self._capacity(cycle)
-        usage_low = [self.total_low[c] - self.gone_low[c] for c in range(NUM_COLUMNS)]
-        usage_high = [self.total_high[c] - self.gone_high[c] for c in range(NUM_COLUMNS)]
+        usage_low, usage_high = self._usage(cycle + USAGE_DEPTH[0])
         trusted, maybe_trusted = self._shared_trust(cycle + USAGE_DEPTH[0])
         loose = _admit(column, usage_low, slot.count_low[column], config.quota[column], config.threshold,
                        capacity_high, maybe_trusted)
@@ -1405,6 +1456,9 @@ class KhbModel:
             self.counters[ADDRESS_POINTER_DISAGREEMENTS].add(cycle, cycle + COUNTER_LAG)
             return
         sources["shared"] = UPSET_COUNTERS
+        if name == "usage":
+            self._usage_upset(cycle, bank, list(flipped_bits), double)
+            return
         if name in FREE_LIST_REGISTERS:
             self._free_list_upset(cycle, name, bank, double, undetected)
             return
@@ -1463,6 +1517,25 @@ class KhbModel:
         for take in self._relax_takes(early, cycle, lambda take: take.above_reserve, "shared count recounted"):
             self.relaxed_takes.append(take)
 
+    def _usage_upset(self, cycle: int, column: int, flipped_bits, double: bool) -> None:
+        # counted and recounted like the shared count, and the column goes on from its stored bits
+        self._shared_upset(cycle, double)
+        if not double:
+            return
+        mask = sum(1 << bit for bit in flipped_bits if bit < USAGE_W)
+        usage_low, usage_high = self._usage(cycle)
+        deltas = [(usage ^ mask) - usage for usage in range(usage_low[column], usage_high[column] + 1)]
+        if min(deltas) < 0:
+            raise ValueError(f"a deposit that lowers the stored usage of column {column} is not modelled")
+        upset = _UsageUpset(cycle, column, Range(min(deltas), max(deltas)),
+                            (cycle + SHARED_READ_LAG[0], cycle + SHARED_READ_LAG[1]))
+        self.usage_upsets.append(upset)
+
+        # takes already given to the model may be decided with the stored bits
+        early = upset.first[0] - USAGE_DEPTH[0]
+        for take in self._relax_takes(early, cycle, lambda take: take.column == column, "usage counter upset"):
+            self.relaxed_takes.append(take)
+
     def _free_list_upset(self, cycle: int, name: str, bank: int, double: bool, undetected: bool) -> None:
         if undetected:
             if name != "free_count":
@@ -1492,6 +1565,11 @@ class KhbModel:
         if self.admitted_since_ready or self.quarantined or self.quarantine_may:
             return False
         return entry < PREFETCH_DEPTH
+
+    def held_entries(self, time) -> Range:
+        """Entries held by all columns together, as the usage counters must add up to."""
+        usage_low, usage_high = self._usage(self._cycle(time))
+        return Range(sum(usage_low), sum(usage_high))
 
     def shared_count(self, time) -> Range:
         """Sum over the columns of usage above the reserve, as the shared count must hold it once trusted."""

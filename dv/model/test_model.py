@@ -1247,3 +1247,52 @@ def test_undetected_free_count_without_scrubber_quarantines_nothing():
     assert model.quarantine_due(3) is None
     model.bank_quarantined(Time(20, 0), 3, since=Time(19, 0))
     assert len(model.errors) == 1 and "no uncorrectable word" in model.errors[0]
+
+
+# usage counter upsets
+
+def usage_model(scrubber, passes=None):
+    # column 0 holds 10 entries and column 1 holds 70 when bits 11 and 12 of the usage of column 0 flip in
+    # cycle 240, so its stored usage reads 6,154 and the recount puts 6,090 + 6 in the shared count
+    model = KhbModel(scrubber=scrubber)
+    assert model.apb_write(Time(0, 0), ADDRESS_LATENCY, 500) is False
+    model.ready(Time(0, 0))
+    if passes is not None:
+        model.monitor_index_passes()
+    assert fill(model, 0, 10)[0] == [Decision.ADMIT] * 10
+    assert fill(model, 1, 70, first_crossing=3)[0] == [Decision.ADMIT] * 70
+    for end in passes or ():
+        model.index_pass_ended(end)
+    model.upset(Time(30, 0), "usage0", 0, [11, 12])
+    return model
+
+
+@pytest.mark.parametrize("scrubber", [False, True])
+def test_usage_upset_counts_once_and_refuses_at_the_stored_value(scrubber):
+    model = usage_model(scrubber, passes=[] if scrubber else None)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(32, 0)) == Range(1, 1)
+    takes = []
+    for phase, column in enumerate((0, 1, 2)):
+        model.send(Time(40, phase), column, record(phase + 1, 40))
+        takes.append(model.take(Time(40, phase), column))
+    assert [take.reasons for take in takes] == [("quota", "quota"), ("pool", "pool"), ()]
+
+
+def test_usage_upset_reloaded_within_two_passes():
+    # passes end in cycles 120, 700 and 1300, so the reload comes from 701 and by 1300 + 48
+    model = usage_model(True, passes=[120])
+    decisions = []
+    for time, end in ((Time(80, 0), None), (Time(88, 1), 700), (Time(170, 1), 1300)):
+        if end is not None:
+            model.index_pass_ended(end)
+        model.send(time, 0, record(4, time.crossing))
+        decisions.append(model.take(time, 0).decision)
+    assert decisions == [Decision.REFUSE, Decision.EITHER, Decision.ADMIT]
+    assert model.usage_reloaded_by() == 1348
+
+
+def test_usage_upset_lowering_the_count_is_not_modelled():
+    model = fresh(latency=500)
+    fill(model, 0, 10)
+    with pytest.raises(ValueError):
+        model.upset(Time(20, 0), "usage0", 0, [1, 3])
