@@ -36,6 +36,7 @@ CASES = [
     ("top_timing", "latency_500_wraps"),
     ("top_reset", "reset_mid_traffic"),
     ("top_reset", "ports_at_ready_rise"),
+    ("top_reset", "every_port_after_reset"),
     ("top_load", "trigger_bursts"),
     ("top_load", "all_columns_saturated"),
     ("top_load", "credits_withheld"),
@@ -78,6 +79,9 @@ CASES = [
     ("top_upsets", "prefetched_link_double_error"),
     # pointer copies
     ("top_pointers", "pointer_copies"),
+    # admission accounting
+    ("top_admission", "reserve_at_release"),
+    ("top_admission", "usage_counter_double_error"),
 ]
 
 # cases that apply to one build only, with the reason

@@ -15,7 +15,7 @@ from scenario import (
     trigger_crossing,
 )
 from traffic import Traffic, TriggerTraffic, random_payload, uniform_rates
-from words import CHANNEL_EVENT, CHANNEL_SERVICE, PHASES
+from words import CHANNEL_EVENT, CHANNEL_SERVICE, NUM_COLUMNS, PHASES
 
 
 def touch_every_port(env, column, credits):
@@ -129,4 +129,85 @@ async def ports_at_ready_rise(dut):
     bench.check(lost >= RISE_LEAD, f"TRIGGERS_LOST {lost}, {RISE_LEAD} triggers came while ready was low")
     bench.check(credit_errors >= 1, "the excess service credit returned in the first cycle with ready high "
                                     "was not counted")
+    await env.finish()
+
+
+EVERY_PORT_LATENCY = 8
+EVERY_PORT_RESET = 4
+
+
+def every_port(env, cycle):
+    """Every column sends without a credit, a trigger fires and both credit inputs pulse in ``cycle``,
+    the next cycle to be driven."""
+    for column in range(NUM_COLUMNS):
+        env.columns.send_without_credit(column, random_payload(env.random), first=True)
+    env.triggers.fire(cycle=cycle)
+    env.receiver.force_pulse(CHANNEL_EVENT)
+    env.receiver.force_pulse(CHANNEL_SERVICE)
+
+
+def at_end_of(bench, predicate, action):
+    def hook():
+        if predicate():
+            bench.cycle_hooks.remove(hook)
+            action(bench.cycle + 1)
+
+    bench.cycle_hooks.append(hook)
+
+
+@cocotb.test()
+async def every_port_after_reset(dut):
+    env = await started(dut, "every_port_after_reset", 40000, latency=6, window=2)
+    bench = env.bench
+    rise = bench.ready_rise - bench.origin
+    sends = []
+    credits = []
+    env.columns.send_listeners.append(sends.append)
+    env.receiver.credit_listeners.append(lambda channel: credits.append((bench.cycle, channel)))
+    traffic = Traffic(env, uniform_rates(5.0))
+    triggers = TriggerTraffic(env, 0.5)
+    traffic.start()
+    triggers.start()
+    await bench.wait_crossings(30)
+    await env.check_counters(exact=False)
+
+    # an APB write set up in the last reset cycle completes in the first cycle after it
+    bench.reset(EVERY_PORT_RESET)
+    await bench.wait_until(lambda: bench.in_reset and bench.reset_remaining == 1, EVERY_PORT_RESET + 2,
+                           "last reset cycle")
+    write = env.apb.submit(True, ADDRESS_LATENCY, EVERY_PORT_LATENCY, not_before=bench.cycle)
+    at_end_of(bench, lambda: bench.in_reset and bench.reset_remaining == 0, lambda cycle: every_port(env, cycle))
+    await bench.wait_until(lambda: write.complete_cycle is not None, 8, "APB write after reset")
+    bench.check(write.complete_cycle == bench.origin and not write.error,
+                f"LATENCY write completed in cycle {write.complete_cycle} with PSLVERR {write.error}, the first "
+                f"cycle after reset is {bench.origin}")
+
+    # the same on the first cycle with ready high, which comes as long after this reset as after the first
+    predicted = bench.origin + rise
+    read = env.apb.submit(False, ADDRESS_STATUS, not_before=predicted - 1)
+    at_end_of(bench, lambda: bench.cycle == predicted - 1, lambda cycle: every_port(env, cycle))
+    await bench.wait_ready(rise + 8)
+    await bench.wait_until(lambda: read.complete_cycle is not None, 8, "STATUS read at the rise")
+    bench.check(bench.ready_rise == predicted, f"ready rose in cycle {bench.ready_rise}, expected {predicted}")
+    bench.check(read.complete_cycle == predicted, f"STATUS read completed in cycle {read.complete_cycle}, "
+                                                  f"ready rose in {predicted}")
+    report(env, f"STATUS {read.read_data:#x} in the first cycle with ready high")
+    for cycle in (bench.origin, predicted):
+        columns = sum(1 for sent in sends if sent.cycle == cycle and not sent.with_credit)
+        fired = sum(1 for trigger in env.triggers.fired if trigger.cycle == cycle)
+        channels = sorted(channel for when, channel in credits if when == cycle)
+        bench.check(columns == NUM_COLUMNS and fired == 1 and channels == [CHANNEL_EVENT, CHANNEL_SERVICE],
+                    f"cycle {cycle}: {columns} columns sent, {fired} triggers, credits on channels {channels}")
+
+    await bench.wait_crossings(30)
+    traffic.stop()
+    triggers.stop()
+    await env.drain(6000)
+    errors = (await env.read(ADDRESS_PROTOCOL_ERRORS)).read_data
+    lost = (await env.read(ADDRESS_TRIGGERS_LOST)).read_data
+    latency = (await env.read(ADDRESS_LATENCY)).read_data
+    report(env, f"protocol errors {errors}, triggers lost {lost}, latency {latency}")
+    bench.check(errors >= 2 * NUM_COLUMNS, f"PROTOCOL_ERRORS {errors}, {2 * NUM_COLUMNS} records sent without a "
+                                           f"credit")
+    bench.check(latency == EVERY_PORT_LATENCY, f"LATENCY reads {latency} after the write in the first cycle")
     await env.finish()
