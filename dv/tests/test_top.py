@@ -109,6 +109,8 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 KNOWN = {
     ("*", "free_list_registers_same_cycle"): "double errors in the free-list registers of three banks found in one "
     "cycle are three uncorrectable words, but UNCORRECTABLE[11] counts one",
+    ("default", "usage_counter_double_error"): "the audit reloads the usage counter that holds a double error, as "
+    "specified, and the audit checker's no_reload_without_lost_counts assertion stops the simulation at that reload",
 }
 
 BUILD_ARGS = [
