@@ -136,9 +136,8 @@ EVERY_PORT_LATENCY = 8
 EVERY_PORT_RESET = 4
 
 
+# every column sends without a credit, a trigger fires and both credit inputs pulse in the given cycle
 def every_port(env, cycle):
-    """Every column sends without a credit, a trigger fires and both credit inputs pulse in ``cycle``,
-    the next cycle to be driven."""
     for column in range(NUM_COLUMNS):
         env.columns.send_without_credit(column, random_payload(env.random), first=True)
     env.triggers.fire(cycle=cycle)
