@@ -79,7 +79,8 @@ First review
      - ``ready`` is low in reset and in the relink sweep. Senders clear their
        credits while it is low, and the block grants four per column when it
        rises. The receiver grants its free words.
-     - ``top_reset::reset_mid_traffic``
+     - ``top_reset::reset_mid_traffic`` and
+       ``top_reset::every_port_after_reset``
    * - DR-7
      - Six triggers of window 4 in consecutive crossings. A matcher that
        re-reads shared crossings for every event falls behind and abandons an
@@ -352,7 +353,10 @@ of the README.
      - None yet. Triplicated usage counters and shared count, like the
        pointers, would outvote one upset copy. The specification states the
        effect.
-     - None. No test deposits a double error in a usage counter.
+     - ``top_admission::usage_counter_double_error``. It fails as a known
+       issue in the default build, where the audit checker's
+       ``no_reload_without_lost_counts`` assertion stops the run at the
+       reload that the specification requires.
    * - R3-5
      - A recount reads a column before an audit reload of the same column and
        writes its sum after it, so the shared count keeps the difference.
