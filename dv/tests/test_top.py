@@ -36,6 +36,7 @@ CASES = [
     ("top_timing", "latency_500_wraps"),
     ("top_reset", "reset_mid_traffic"),
     ("top_reset", "ports_at_ready_rise"),
+    ("top_reset", "every_port_after_reset"),
     ("top_load", "trigger_bursts"),
     ("top_load", "all_columns_saturated"),
     ("top_load", "credits_withheld"),
@@ -78,6 +79,9 @@ CASES = [
     ("top_upsets", "prefetched_link_double_error"),
     # pointer copies
     ("top_pointers", "pointer_copies"),
+    # admission accounting
+    ("top_admission", "reserve_at_release"),
+    ("top_admission", "usage_counter_double_error"),
 ]
 
 # cases that apply to one build only, with the reason
@@ -105,6 +109,8 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 KNOWN = {
     ("*", "free_list_registers_same_cycle"): "double errors in the free-list registers of three banks found in one "
     "cycle are three uncorrectable words, but UNCORRECTABLE[11] counts one",
+    ("default", "usage_counter_double_error"): "the audit reloads the usage counter that holds a double error, as "
+    "specified, and the audit checker's no_reload_without_lost_counts assertion stops the simulation at that reload",
 }
 
 BUILD_ARGS = [
