@@ -356,10 +356,8 @@ of the README.
      - None yet. Triplicated usage counters and shared count, like the
        pointers, would outvote one upset copy. The specification states the
        effect.
-     - ``top_admission::usage_counter_double_error``. It fails as a known
-       issue in the default build, where the audit checker's
-       ``no_reload_without_lost_counts`` assertion stops the run at the
-       reload that the specification requires.
+     - ``top_admission::usage_counter_double_error`` shows the stated
+       effect in both builds.
    * - R3-5
      - A recount reads a column before an audit reload of the same column and
        writes its sum after it, so the shared count keeps the difference.

@@ -105,12 +105,13 @@ ONLY = {
 # cases that deposit upsets no decoder can see, run with the checks of the invariants they break turned off
 UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 
+# cases that deposit a double error in a usage counter, which the audit checker cannot see
+USAGE_UPSETS = {"usage_counter_double_error"}
+
 # expected failures by (variant or "*", testcase), the reason names the open case
 KNOWN = {
     ("*", "free_list_registers_same_cycle"): "double errors in the free-list registers of three banks found in one "
     "cycle are three uncorrectable words, but UNCORRECTABLE[11] counts one",
-    ("default", "usage_counter_double_error"): "the audit reloads the usage counter that holds a double error, as "
-    "specified, and the audit checker's no_reload_without_lost_counts assertion stops the simulation at that reload",
 }
 
 BUILD_ARGS = [
@@ -201,6 +202,7 @@ class Simulations:
                 seed=seed,
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
                 + (["+khb_undetected_upsets"] if testcase in UNDETECTED else [])
+                + (["+khb_usage_upsets"] if testcase in USAGE_UPSETS else [])
                 + coverage_build.plusargs(f"top-{variant}-{testcase}"),
                 extra_env={
                     "KHB_SCRUBBER": str(VARIANTS[variant]["SCRUBBER"]),

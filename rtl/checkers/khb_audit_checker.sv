@@ -74,8 +74,11 @@ module khb_audit_checker
   end
 
   // Reloads are expected only after a slot's column counts were lost. Upsets in the usage
-  // counters themselves are not seen here.
+  // counters themselves are not seen here, so a case that deposits one sets this plusarg.
   logic counts_lost_seen;
+  bit usage_upsets;
+
+  initial usage_upsets = $test$plusargs("khb_usage_upsets");
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,7 +107,7 @@ module khb_audit_checker
       unknown_met == lost_after_walk);
 
   no_reload_without_lost_counts :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || usage_upsets)
       reload_valid |-> counts_lost_seen);
 
   int shared_sum;

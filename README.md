@@ -229,7 +229,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
 | formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to depth 81, which ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve (design review R3-1). The case cannot arise at the default sizes, because admission takes at most six records per crossing and every crossing is released before the write pointer comes back to its slot, so at most 3,072 entries are held. `top_admission::reserve_at_release` keeps one column at its reserve by its quota while every other column is backlogged at latency 500 (about 2,830 entries held) and passes in both builds. The proof size of the formal harness can reach the case, and no proof covers it. |
-| usage counter upset | A double error in one usage counter is counted, and the recount makes the shared count follow the stored value. Until the audit reloads the column (until reset in the lite build), a value too high closes the pool for every column and one too low can admit beyond the pool and deny another column its reserve (design review R3-4). `top_admission::usage_counter_double_error` fails as expected in the default build: the audit reloads the column as specified, and the audit checker's assertion that no reload happens without lost column counts stops the simulation at that reload. The case passes in the lite build. |
+| usage counter upset | A double error in one usage counter is counted, and the recount makes the shared count follow the stored value. Until the audit reloads the column (until reset in the lite build), a value too high closes the pool for every column and one too low can admit beyond the pool and deny another column its reserve (design review R3-4). `top_admission::usage_counter_double_error` shows this in both builds. The audit checker cannot see the usage counters, so the case turns off its check that every reload follows lost column counts (`+khb_usage_upsets`). |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a usage return or a quota change in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
 | free-list registers in one cycle | `top_quarantine::free_list_registers_same_cycle` fails as expected in both builds: double errors in the free-list registers of three banks found in one cycle quarantine all three banks, but UNCORRECTABLE[11] counts one word instead of three. |
