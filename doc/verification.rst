@@ -215,6 +215,13 @@ therefore run with the plusarg ``+khb_undetected_upsets``, which turns off
 exactly these assertions and no other, and ``dv/tests/test_top.py`` lists the
 cases that get it.
 
+A double error in a usage counter is counted, but the audit checker sees only
+the decoded usage, so it cannot tell the reload that repairs such a counter
+from a reload that no lost column count explains.
+``top_admission::usage_counter_double_error`` therefore runs with the plusarg
+``+khb_usage_upsets``, which turns off the audit checker's
+``no_reload_without_lost_counts`` and no other assertion.
+
 An instrumented run takes about as long as a plain one, because the
 simulations spend most of their time in the Python testbench. The 62
 top-level simulations took 1,670 s instrumented and 2,157 s plain on a shared
