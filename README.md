@@ -151,7 +151,8 @@ the ingress files with the seed `koshiki-ingress-draw`. M35 changes the reset va
 ingress keeps the previous cycle's `ready`. The block never shows it, because `ready` stays low for at least 1,024
 cycles after reset, so M35 survived `top_smoke::smoke`. It is killed by the ingress unit test
 `credit_grant_after_reset`, which raises `ready` in the first cycle after reset and is now its test. M19 is waived
-(see below).
+(see below). The rows that left are listed in `dv/mutants/retired.tsv`, and `draw.py` numbers a new row after the
+highest id of the table and that list, so an id is never given twice.
 
 ## Place and route
 
