@@ -340,6 +340,12 @@ once in UNCORRECTABLE[11], in the cycle in which it first reads uncorrectable,
 which is the cycle in which the upset lands. Its data bits are used as they are
 stored until the register is next written.
 
+The head, tail and free count of each bank are coded registers of the same
+source. Every state codeword is counted on its own, so codewords found in the
+same cycle add their number to the counter. For example, double errors found in
+the free-list registers of three banks in one cycle add three to
+UNCORRECTABLE[11].
+
 When any of the 17 codewords is first read uncorrectable in cycle e, admission
 recounts the shared count from the usage counters. It reads one usage counter
 per cycle, column 0 in cycle e+1 to column 15 in cycle e+16, merges every

@@ -102,10 +102,7 @@ ONLY = {
 UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {
-    ("*", "free_list_registers_same_cycle"): "double errors in the free-list registers of three banks found in one "
-    "cycle are three uncorrectable words, but UNCORRECTABLE[11] counts one",
-}
+KNOWN = {}
 
 BUILD_ARGS = [
     "--assert",

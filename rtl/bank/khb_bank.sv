@@ -10,8 +10,8 @@ module khb_bank
     output logic data_uncorrectable,
     output logic link_corrected,
     output logic link_uncorrectable,
-    output logic state_corrected,
-    output logic state_uncorrectable
+    output logic [BANK_STATE_COUNT_W-1:0] state_corrected,
+    output logic [BANK_STATE_COUNT_W-1:0] state_uncorrectable
 );
 
   localparam int DATA_CODE_W = RECORD_W + secded_check_width(RECORD_W);
@@ -63,7 +63,8 @@ module khb_bank
   logic [ENTRY_W-1:0] free_head;
   logic [ENTRY_W-1:0] free_tail;
   logic [FREE_COUNT_W-1:0] free_count;
-  logic free_state_corrected;
+  logic [BANK_STATE_COUNT_W-1:0] free_state_corrected;
+  logic [BANK_STATE_COUNT_W-1:0] free_state_uncorrectable;
   logic free_empty;
   logic head_pending;
   logic [ENTRY_W-1:0] popped_next;
@@ -403,11 +404,11 @@ module khb_bank
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_corrected <= 1'b0;
-      state_uncorrectable <= 1'b0;
+      state_corrected <= '0;
+      state_uncorrectable <= '0;
     end else begin
       state_corrected <= free_state_corrected;
-      state_uncorrectable <= state_error_found && !quarantined;
+      state_uncorrectable <= quarantined ? '0 : free_state_uncorrectable;
     end
   end
 
@@ -434,8 +435,10 @@ module khb_bank
       .free_count(free_count),
       .head_pending(head_pending),
       .state_corrected(free_state_corrected),
-      .state_uncorrectable(state_error_found)
+      .state_uncorrectable(free_state_uncorrectable)
   );
+
+  assign state_error_found = free_state_uncorrectable != '0;
 
   // prefetch of free entries
   assign prefetch_take = append_valid && prefetch_fill != '0;

@@ -22,8 +22,8 @@ module khb_bank_free_list
     output logic [ENTRY_W-1:0] free_tail,
     output logic [FREE_COUNT_W-1:0] free_count,
     output logic head_pending,
-    output logic state_corrected,
-    output logic state_uncorrectable
+    output logic [BANK_STATE_COUNT_W-1:0] state_corrected,
+    output logic [BANK_STATE_COUNT_W-1:0] state_uncorrectable
 );
 
   localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(DEPTH - 1);
@@ -131,9 +131,11 @@ module khb_bank_free_list
       .uncorrectable(free_count_uncorrectable)
   );
 
-  assign state_corrected = free_head_corrected || free_tail_corrected || free_count_corrected;
-  assign state_uncorrectable = free_head_uncorrectable || free_tail_uncorrectable ||
-      free_count_uncorrectable;
+  // codewords found in this cycle
+  assign state_corrected = BANK_STATE_COUNT_W'(free_head_corrected) +
+      BANK_STATE_COUNT_W'(free_tail_corrected) + BANK_STATE_COUNT_W'(free_count_corrected);
+  assign state_uncorrectable = BANK_STATE_COUNT_W'(free_head_uncorrectable) +
+      BANK_STATE_COUNT_W'(free_tail_uncorrectable) + BANK_STATE_COUNT_W'(free_count_uncorrectable);
 
   // head known again once the popped link word is back
   always_ff @(posedge clk) begin

@@ -208,6 +208,12 @@ package khb_pkg;
 
   localparam int NUM_UPSET_SOURCES = 12;
 
+  // coded state registers of UPSET_STATE
+  localparam int FREE_LIST_REGISTERS = 3;
+  localparam int STATE_REGISTERS = NUM_COLUMNS + 1 + NUM_BANKS * FREE_LIST_REGISTERS;
+  localparam int BANK_STATE_COUNT_W = $clog2(FREE_LIST_REGISTERS + 1);
+  localparam int STATE_COUNT_W = $clog2(STATE_REGISTERS + 1);
+
   typedef struct packed {
     logic [NUM_COLUMNS-1:0] refused;
     logic [NUM_COLUMNS-1:0] late;
@@ -219,8 +225,12 @@ package khb_pkg;
     logic crossing_lost;
     logic [1:0] credit_error;
     logic pointer_disagree;
-    logic [NUM_UPSET_SOURCES-1:0] corrected;
-    logic [NUM_UPSET_SOURCES-1:0] uncorrectable;
+    // one bit per source below UPSET_STATE
+    logic [UPSET_STATE-1:0] corrected;
+    logic [UPSET_STATE-1:0] uncorrectable;
+    // state codewords found in the cycle
+    logic [STATE_COUNT_W-1:0] state_corrected;
+    logic [STATE_COUNT_W-1:0] state_uncorrectable;
   } counter_pulses_t;
 
   // crossing arithmetic on offsets from the expiry pointer

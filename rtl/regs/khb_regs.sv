@@ -68,7 +68,9 @@ module khb_regs
   localparam int COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
   localparam int COUNT_PROTOCOL_ERRORS = COUNT_BLOCK;
   localparam int COUNT_CREDIT_ERRORS = COUNT_BLOCK + 6;
-  localparam int AMOUNT_W = COLUMN_W + 1;
+  localparam int COUNT_STATE_CORRECTED = COUNT_CORRECTED + UPSET_STATE;
+  localparam int COUNT_STATE_UNCORRECTABLE = COUNT_UNCORRECTABLE + UPSET_STATE;
+  localparam int AMOUNT_W = (STATE_COUNT_W > COLUMN_W + 1) ? STATE_COUNT_W : COLUMN_W + 1;
 
   typedef struct packed {
     logic valid;
@@ -289,7 +291,9 @@ module khb_regs
 
   // counters
   assign counter_pulse = {
+    |pulses.state_uncorrectable,
     pulses.uncorrectable,
+    |pulses.state_corrected,
     pulses.corrected,
     pulses.pointer_disagree,
     |pulses.credit_error,
@@ -308,9 +312,11 @@ module khb_regs
     for (int index = 0; index < NUM_COUNTERS; index++) begin
       counter_amount[index] = AMOUNT_W'(counter_pulse[index]);
     end
-    counter_amount[COUNT_PROTOCOL_ERRORS] = pulses.protocol_errors;
+    counter_amount[COUNT_PROTOCOL_ERRORS] = AMOUNT_W'(pulses.protocol_errors);
     counter_amount[COUNT_CREDIT_ERRORS] = AMOUNT_W'(pulses.credit_error[0]) +
         AMOUNT_W'(pulses.credit_error[1]);
+    counter_amount[COUNT_STATE_CORRECTED] = AMOUNT_W'(pulses.state_corrected);
+    counter_amount[COUNT_STATE_UNCORRECTABLE] = AMOUNT_W'(pulses.state_uncorrectable);
   end
 
   // A write clears the counter and drops an event of the same cycle.

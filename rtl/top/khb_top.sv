@@ -56,10 +56,12 @@ module khb_top
   logic index_clearing;
   logic [NUM_BANKS-1:0] bank_sweeping;
   logic [NUM_BANKS-1:0] bank_quarantined;
-  logic [NUM_BANKS-1:0] state_corrected;
-  logic [NUM_BANKS-1:0] state_uncorrectable;
+  logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] state_corrected;
+  logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] state_uncorrectable;
   logic admission_state_corrected;
   logic admission_state_uncorrectable;
+  logic [STATE_COUNT_W-1:0] state_corrected_sum;
+  logic [STATE_COUNT_W-1:0] state_uncorrectable_sum;
   logic report_request;
   logic [APB_ADDR_W-1:0] report_address;
   logic [APB_DATA_W-1:0] report_data;
@@ -211,9 +213,19 @@ module khb_top
     };
   end
 
-  assign pulses.corrected[UPSET_STATE] = admission_state_corrected || (|state_corrected);
-  assign pulses.uncorrectable[UPSET_STATE] = admission_state_uncorrectable ||
-      (|state_uncorrectable);
+  // state codewords found this cycle
+  // The bank counts come from registers, so this add stays short ahead of the counter.
+  always_comb begin
+    state_corrected_sum = STATE_COUNT_W'(admission_state_corrected);
+    state_uncorrectable_sum = STATE_COUNT_W'(admission_state_uncorrectable);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      state_corrected_sum += STATE_COUNT_W'(state_corrected[bank]);
+      state_uncorrectable_sum += STATE_COUNT_W'(state_uncorrectable[bank]);
+    end
+  end
+
+  assign pulses.state_corrected = state_corrected_sum;
+  assign pulses.state_uncorrectable = state_uncorrectable_sum;
 
   khb_release u_release (
       .clk(clk),

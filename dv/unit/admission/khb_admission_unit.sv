@@ -173,8 +173,8 @@ module khb_admission_unit
   logic [NUM_BANKS-1:0] data_uncorrectable;
   logic [NUM_BANKS-1:0] link_corrected;
   logic [NUM_BANKS-1:0] link_uncorrectable;
-  logic [NUM_BANKS-1:0] bank_state_corrected;
-  logic [NUM_BANKS-1:0] bank_state_uncorrectable;
+  logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] bank_state_corrected;
+  logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] bank_state_uncorrectable;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     khb_bank u_bank (
@@ -190,8 +190,8 @@ module khb_admission_unit
     );
 
     assign bank_upset[bank] = data_corrected[bank] || data_uncorrectable[bank] ||
-        link_corrected[bank] || link_uncorrectable[bank] || bank_state_corrected[bank] ||
-        bank_state_uncorrectable[bank];
+        link_corrected[bank] || link_uncorrectable[bank] || (|bank_state_corrected[bank]) ||
+        (|bank_state_uncorrectable[bank]);
 
     // admission side
     assign in_service[bank] = bank_bus[bank].in_service;

@@ -61,8 +61,8 @@ module khb_bank_unit
     output logic data_uncorrectable,
     output logic link_corrected,
     output logic link_uncorrectable,
-    output logic state_corrected,
-    output logic state_uncorrectable
+    output logic [BANK_STATE_COUNT_W-1:0] state_corrected,
+    output logic [BANK_STATE_COUNT_W-1:0] state_uncorrectable
 );
 
   khb_bank_if bank_bus ();

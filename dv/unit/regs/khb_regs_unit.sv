@@ -18,6 +18,8 @@ module khb_regs_unit
     input logic [PHASE_W-1:0] phase,
     input logic [COLUMN_W:0] protocol_errors,
     input logic [1:0] credit_error,
+    input logic [STATE_COUNT_W-1:0] state_corrected,
+    input logic [STATE_COUNT_W-1:0] state_uncorrectable,
 
     // service channel
     output logic reply_valid,
@@ -46,6 +48,8 @@ module khb_regs_unit
     pulses = '0;
     pulses.protocol_errors = protocol_errors;
     pulses.credit_error = credit_error;
+    pulses.state_corrected = state_corrected;
+    pulses.state_uncorrectable = state_uncorrectable;
   end
 
   khb_regs u_regs (

@@ -6,6 +6,11 @@ CLOCK_NS = 4
 COUNTER_MAX = 65535
 ADDRESS_PROTOCOL_ERRORS = 0x100
 ADDRESS_CREDIT_ERRORS = 0x118
+ADDRESS_CORRECTED = 0x140
+ADDRESS_UNCORRECTABLE = 0x180
+UPSET_STATE = 11
+# usage counters, shared count and the head, tail and count registers of four banks
+STATE_REGISTERS = 16 + 1 + 4 * 3
 
 
 async def start(dut):
@@ -19,6 +24,8 @@ async def start(dut):
     dut.phase.value = 0
     dut.protocol_errors.value = 0
     dut.credit_error.value = 0
+    dut.state_corrected.value = 0
+    dut.state_uncorrectable.value = 0
     for _ in range(4):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -129,3 +136,45 @@ async def credit_errors_of_both_channels(dut):
     await pulse(dut, dut.credit_error, 3, 1)
     count = await read(dut, ADDRESS_CREDIT_ERRORS)
     assert count == COUNTER_MAX, f"CREDIT_ERRORS {count} after two counts at one below the top"
+
+
+async def read_upset_counters(dut, source):
+    corrected = await read(dut, ADDRESS_CORRECTED + 4 * source)
+    uncorrectable = await read(dut, ADDRESS_UNCORRECTABLE + 4 * source)
+    return corrected, uncorrectable
+
+
+@cocotb.test()
+async def state_codewords_of_one_cycle(dut):
+    await start(dut)
+
+    # every state codeword found in a cycle counts on its own
+    await pulse(dut, dut.state_uncorrectable, 3, 1)
+    counts = await read_upset_counters(dut, UPSET_STATE)
+    assert counts == (0, 3), f"CORRECTED[11], UNCORRECTABLE[11] {counts} after three words in one cycle"
+    await pulse(dut, dut.state_corrected, STATE_REGISTERS, 5)
+    counts = await read_upset_counters(dut, UPSET_STATE)
+    expected = (5 * STATE_REGISTERS, 3)
+    assert counts == expected, f"CORRECTED[11], UNCORRECTABLE[11] {counts}, expected {expected}"
+
+    # the counts of the other sources stay put
+    for source in range(UPSET_STATE):
+        counts = await read_upset_counters(dut, source)
+        assert counts == (0, 0), f"CORRECTED[{source}], UNCORRECTABLE[{source}] {counts} moved"
+
+    # all codewords in every cycle up to and past the top
+    cycles = (65535 - 3) // STATE_REGISTERS
+    await pulse(dut, dut.state_uncorrectable, STATE_REGISTERS, cycles)
+    count = await read(dut, ADDRESS_UNCORRECTABLE + 4 * UPSET_STATE)
+    expected = 3 + cycles * STATE_REGISTERS
+    assert count == expected, f"UNCORRECTABLE[11] {count}, expected {expected}"
+    await pulse(dut, dut.state_uncorrectable, STATE_REGISTERS, 1)
+    count = await read(dut, ADDRESS_UNCORRECTABLE + 4 * UPSET_STATE)
+    assert count == COUNTER_MAX, f"UNCORRECTABLE[11] {count} after an add past the top"
+
+    # any write clears
+    _, error = await access(dut, True, ADDRESS_UNCORRECTABLE + 4 * UPSET_STATE, 0)
+    assert not error, "PSLVERR on a counter write"
+    await pulse(dut, dut.state_uncorrectable, 2, 4)
+    count = await read(dut, ADDRESS_UNCORRECTABLE + 4 * UPSET_STATE)
+    assert count == 8, f"UNCORRECTABLE[11] {count} after a clear and 4 cycles of 2"

@@ -8,6 +8,7 @@ TESTS = [
     "counter_saturates",
     "protocol_errors_of_all_columns",
     "credit_errors_of_both_channels",
+    "state_codewords_of_one_cycle",
 ]
 
 

@@ -231,9 +231,9 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to depth 81, which ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve (design review R3-1). The admission checker's `reserve_finds_an_entry` assertion would fail on such a record, and no test builds the case. |
 | usage counter upset | A double error in one usage counter is counted, and the recount makes the shared count follow the stored value. Until the audit reloads the column (until reset in the lite build), a value too high closes the pool for every column and one too low can admit beyond the pool and deny another column its reserve (design review R3-4). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
+| state codewords in one cycle | Admission reports one corrected and one uncorrectable pulse for its 17 counter codewords, so several of them found in the same cycle add one to CORRECTED[11] or UNCORRECTABLE[11] instead of their number. The free-list registers of the banks are counted one by one. No test deposits upsets in two admission counters in one cycle. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a usage return or a quota change in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
-| free-list registers in one cycle | `top_quarantine::free_list_registers_same_cycle` fails as expected in both builds: double errors in the free-list registers of three banks found in one cycle quarantine all three banks, but UNCORRECTABLE[11] counts one word instead of three. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, and the default arm of the audit state machine only after an upset of its state. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | `make timing` is before placement, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths use typical macro timing at every corner, also in layout. |
 | gate level | The traffic case of `make gate` is small (one window, no refusals, no upsets), and the lite build is not simulated at gate level. A netlist has no hierarchy, so the testbench runs it without the pointer and walker probes (`KHB_NETLIST=1`). |
