@@ -109,10 +109,7 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 USAGE_UPSETS = {"usage_counter_double_error"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {
-    ("*", "free_list_registers_same_cycle"): "double errors in the free-list registers of three banks found in one "
-    "cycle are three uncorrectable words, but UNCORRECTABLE[11] counts one",
-}
+KNOWN = {}
 
 BUILD_ARGS = [
     "--assert",
