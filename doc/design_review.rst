@@ -328,12 +328,17 @@ of the README.
        and is refused, although its decision sees the column below its
        reserve.
      - serious
-     - None yet. Counting the entries of released lists that wait for their
-       splice as free entries needs a signal from release to admission, or
-       the usage return must follow the splice. The specification states the
-       gap as an exception.
-     - None. The admission checker's ``reserve_finds_an_entry`` assertion
-       would fail on such a record.
+     - Release tells admission which banks receive a list of the slot it has
+       read, from the cycle of the read data until the splice, and admission
+       counts those banks as having a free entry. The record then waits for
+       the prefetch instead of being taken and refused. The usage return
+       keeps its timing.
+     - ``dv/unit/admission::reserve_across_release_gap`` (admission, index,
+       banks and release with every entry held, the record offered from two
+       cycles before to seven after the release start, for a column of each
+       usage group, with the release in phase 5 and in phase 1), which fails
+       before the fix on the admission checker's ``reserve_finds_an_entry``
+       assertion
    * - R3-3
      - A bank is quarantined between the take and the decision of a record
        that reserved its entry. Admission refuses the record while the Errors

@@ -209,12 +209,10 @@ k is the THRESHOLD register (reset 4, a factor of one). A quota of zero turns
 the column off. A quota below 64 limits the column to its quota. Because the 16
 reserves and the pool add up to the 4,096 entries, a column below its reserve
 and its quota is never refused for lack of space while every bank is in
-service, with one exception. When all 4,096 entries are held, the usage that a
-release returns can reach a decision before the release has spliced the lists
-onto the free lists. A record taken in that gap, at most three cycles, finds
-no free entry and is refused by condition 4 although the returned usage puts
-its column below the reserve. The shared count is trusted except while it is
-recounted after an upset, as described under Counter upsets.
+service. This includes a record decided after a usage return whose lists have
+not been spliced yet, because those lists count as free entries (see Free
+entries). The shared count is trusted except while it is recounted after an
+upset, as described under Counter upsets.
 
 An admitted record is placed at the head of its crossing's list in one of the
 banks. Records of one crossing spread over the banks in round robin.
@@ -235,7 +233,13 @@ Free entries
 
 Every bank in service keeps up to two entries of its free list prefetched.
 A free entry of a bank is one in its free list or its prefetch, reserved or
-not. In every admission phase the ingress offers the head record of the first
+not. A bank also counts as having a free entry while a release holds a list
+of that bank that is not yet spliced. This holds from cycle g+2 of a release
+that starts in cycle g (see Usage return), the first take cycle whose
+decision can see the usage that the release returns, up to the splice, after
+which the entries are in the free list. A list whose codeword was
+uncorrectable is never spliced and does not count.
+In every admission phase the ingress offers the head record of the first
 non-empty column after the column taken last, in round-robin order, and it
 chooses again in every cycle, so a waiting record can be passed by a column
 that became non-empty in between. Admission takes the offered record when one
@@ -311,9 +315,8 @@ crossing. Late records are late whatever the banks.
 The reserves are guaranteed only while every bank is in service. With banks
 out, the banks in service can be full of records that were placed before the
 quarantine, and then a record below its reserve is refused. This needs every
-entry of the banks in service to be in a list of the index or in a released
-list waiting for its splice, so it cannot happen while the
-usage summed over all columns, plus the records of the crossing released last,
+entry of the banks in service to be in a list of the index, so it cannot
+happen while the usage summed over all columns, plus the records of the crossing released last,
 is below 1,024 times the number of banks in service. With three banks out the
 pool capacity is zero, so only columns below their reserves are admitted, and
 the 16 reserves fit exactly in the last bank.

@@ -104,11 +104,13 @@ module khb_admission
   assign write_offset = crossing_offset(write_pointer, expiry_pointer);
   assign offered_open = trigger_offset < stamp_offset && stamp_offset <= write_offset;
 
-  // A record waits for a prefetched entry only while some bank in service has a free one.
+  // A record waits for a prefetched entry only while some bank in service has a free one or
+  // a list on its way from a started release. Counting those lists keeps a record whose usage
+  // return is already visible to its decision from being taken before the splice and refused.
   // Late records, records that no bank can place and records of a column that the previous
   // cycle's counts refuse go through to be counted. The last still reserve an entry when one
   // is there, so a usage return before their decision admits them as before.
-  assign any_free = |(bank_in_service & bank_has_free);
+  assign any_free = |(bank_in_service & (bank_has_free | usage_bus.splice_coming));
   assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
   assign placeable = offered_open && !entry_needless[offered.column];
   assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !placeable);

@@ -7,7 +7,20 @@ interface khb_usage_if;
   logic [RELEASE_GROUP_W-1:0] release_group;
   logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount;
 
-  modport releaser(output release_valid, output release_group, output release_amount);
-  modport admission(input release_valid, input release_group, input release_amount);
+  // banks that a started release will splice a list into, from the cycle its slot is read
+  logic [NUM_BANKS-1:0] splice_coming;
+
+  modport releaser(
+      output release_valid,
+      output release_group,
+      output release_amount,
+      output splice_coming
+  );
+  modport admission(
+      input release_valid,
+      input release_group,
+      input release_amount,
+      input splice_coming
+  );
 
 endinterface

@@ -162,6 +162,10 @@ module khb_release
   assign usage_bus.release_valid = usage_active;
   assign usage_bus.release_group = usage_group;
 
+  // A decision can see the first usage group from a take in the read data cycle, before the
+  // splice is registered, so the banks of that slot count as coming from that cycle.
+  assign usage_bus.splice_coming = splice_pending | (data_stage ? splice_wanted : '0);
+
   always_comb begin
     for (int column = 0; column < RELEASE_GROUP; column++) begin
       usage_bus.release_amount[column] = counts[int'(usage_group)*RELEASE_GROUP+column];

@@ -46,6 +46,7 @@ module khb_admission_flat
     input logic release_valid,
     input logic [RELEASE_GROUP_W-1:0] release_group,
     input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount,
+    input logic [NUM_BANKS-1:0] splice_coming,
 
     // audit
     output logic [NUM_COLUMNS-1:0][USAGE_W-1:0] audit_usage,
@@ -114,6 +115,7 @@ module khb_admission_flat
   assign usage_bus.release_valid = release_valid;
   assign usage_bus.release_group = release_group;
   assign usage_bus.release_amount = release_amount;
+  assign usage_bus.splice_coming = splice_coming;
 
   // audit
   assign audit_usage = audit_bus.usage;

@@ -38,6 +38,7 @@ module khb_release_flat
     output logic release_valid,
     output logic [RELEASE_GROUP_W-1:0] release_group,
     output logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount,
+    output logic [NUM_BANKS-1:0] splice_coming,
 
     // audit
     output logic audit_release_clear,
@@ -96,6 +97,7 @@ module khb_release_flat
   assign release_valid = usage_bus.release_valid;
   assign release_group = usage_bus.release_group;
   assign release_amount = usage_bus.release_amount;
+  assign splice_coming = usage_bus.splice_coming;
 
   // audit
   assign audit_release_clear = audit_bus.release_clear;

@@ -164,6 +164,7 @@ class AdmissionBench:
             "release_quarantine",
             "splice_valid",
             "splice_list",
+            "splice_coming",
             "bank_read_valid",
             "bank_read_entry",
         ):
@@ -292,6 +293,7 @@ class AdmissionBench:
                 read_entry |= self.bank_reads[bank][0][0] << (ENTRY_W * bank)
         dut.splice_valid.value = splice_valid
         dut.splice_list.value = splice_list
+        dut.splice_coming.value = splice_valid
         dut.bank_read_valid.value = read_valid
         dut.bank_read_entry.value = read_entry
         dut.release_quarantine.value = self.quarantine_request
@@ -322,7 +324,7 @@ class AdmissionBench:
             column, record = offered
             has_free = self.signal("has_free")
             banks_out = NUM_BANKS - bin(in_service).count("1")
-            any_free = bool(in_service & has_free)
+            any_free = bool(in_service & (has_free | splice_valid))
             if self.expect_free and any_free != bool(in_service):
                 raise AdmissionError(f"cycle {self.cycle}: banks {in_service:04b} in service but none has a free entry")
             trusted = self.shared_trusted(self.cycle + DECIDE_DELAY)

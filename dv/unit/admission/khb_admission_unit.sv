@@ -25,6 +25,7 @@ module khb_admission_unit
     input logic usage_valid,
     input logic [RELEASE_GROUP_W-1:0] usage_group,
     input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] usage_amount,
+    input logic [NUM_BANKS-1:0] splice_coming,
 
     // release index port
     input logic release_read_request,
@@ -129,6 +130,7 @@ module khb_admission_unit
   assign usage_bus.release_valid = usage_valid;
   assign usage_bus.release_group = usage_group;
   assign usage_bus.release_amount = usage_amount;
+  assign usage_bus.splice_coming = splice_coming;
 
   // release index port
   assign release_index.read_request = release_read_request;

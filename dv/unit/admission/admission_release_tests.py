@@ -1,0 +1,323 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from admission_model import (
+    ADMITTED,
+    BANK_DEPTH,
+    CROSSING_W,
+    LATE,
+    NUM_BANKS,
+    NUM_COLUMNS,
+    NUM_SLOTS,
+    RECORD_W,
+    REFUSED,
+    RESERVE,
+    AdmissionModel,
+)
+
+CLOCK_NS = 4
+PHASES = 8
+SETTLE_PHASE = 5
+QUOTA_W = 13
+USAGE_W = 13
+RELEASE_GROUP = 4
+TAKE_TO_DECIDE = 2
+TAKE_TO_WRITE = 3
+READ_TO_RETURN = 3
+START_LIMIT = 6000
+WAIT_LIMIT = 40
+ALL_BANKS = (1 << NUM_BANKS) - 1
+
+
+class GapError(AssertionError):
+    pass
+
+
+class ReleaseBench:
+    """Admission, index, banks and release together, with the pointers driven by the test.
+
+    The model decides every record with the usage that the specification gives its decision:
+    admissions decided before it and the usage return of group k of a release that started in
+    cycle g once the decision is in cycle g + 4 + k or later. It has no free-entry term, because
+    with every bank in service a record is never refused for want of an entry.
+    """
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = AdmissionModel()
+        self.cycle = 0
+        self.phase = 0
+        self.write = 0
+        self.trigger = NUM_SLOTS - 1
+        self.expiry = NUM_SLOTS - 1
+        self.records = deque()
+        self.takes = {}
+        self.outcomes = {}
+        self.returns = {}
+        self.releases = []
+        self.offered_since = None
+        self.next_trigger = None
+        self.hooks = {}
+        self.last_take = None
+        self.started = False
+
+    def signal(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def record(self, stamp):
+        return (self.rng.getrandbits(RECORD_W - CROSSING_W) << CROSSING_W) | (stamp % NUM_SLOTS)
+
+    def drive_config(self):
+        quota = 0
+        for column in reversed(range(NUM_COLUMNS)):
+            quota = (quota << QUOTA_W) | self.model.quota[column]
+        self.dut.quota.value = quota
+        self.dut.threshold.value = self.model.threshold
+
+    def drive_time(self):
+        dut = self.dut
+        dut.phase.value = self.phase
+        dut.boundary.value = int(self.phase == 0)
+        dut.settle.value = int(self.phase == SETTLE_PHASE)
+        dut.write_ptr.value = self.write
+        dut.trigger_ptr.value = self.trigger
+        dut.expiry_ptr.value = self.expiry
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        dut.record_valid.value = 0
+        dut.record_data.value = 0
+        dut.ready.value = 0
+        self.drive_time()
+        self.drive_config()
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        clearing_seen = False
+        for _ in range(START_LIMIT):
+            await self.step()
+            clearing_seen = clearing_seen or bool(self.signal("clearing"))
+            if clearing_seen and not self.signal("clearing") and not self.signal("sweeping"):
+                break
+        else:
+            raise GapError("index clear or relink sweep did not finish")
+        await self.idle(16)
+        self.started = True
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        if self.cycle > 1:
+            self.phase = (self.phase + 1) % PHASES
+            if self.phase == 0 and self.next_trigger is not None:
+                self.trigger = self.next_trigger
+                self.next_trigger = None
+        for hook in self.hooks.pop(self.cycle, []):
+            hook()
+        self.drive_time()
+        self.drive_config()
+        dut.ready.value = int(self.started)
+        offered = self.records[0] if self.records else None
+        dut.record_valid.value = int(offered is not None)
+        if offered:
+            dut.record_data.value = (offered[0] << RECORD_W) | offered[1]
+            if self.offered_since is None:
+                self.offered_since = self.cycle
+        await ReadOnly()
+        self.sample(offered)
+
+    def sample(self, offered):
+        cycle = self.cycle
+        if self.started and self.signal("in_service") != ALL_BANKS:
+            raise GapError(f"cycle {cycle}: banks in service {self.signal('in_service'):04b}")
+
+        if offered and self.signal("record_ready"):
+            column, record = offered
+            self.takes[cycle + TAKE_TO_DECIDE] = (cycle, column, record, self.pointers_now())
+            self.records.popleft()
+            self.last_take = (cycle, self.offered_since, column)
+            self.offered_since = None
+        elif offered and self.offered_since is not None and cycle - self.offered_since > WAIT_LIMIT:
+            raise GapError(f"cycle {cycle}: record of column {offered[0]} offered for {WAIT_LIMIT} cycles")
+
+        # release start: the slot is read now and its usage returns from three cycles on
+        if self.signal("release_start"):
+            slot = self.model.release(self.expiry)
+            self.releases.append((cycle, self.expiry, sum(slot.counts)))
+            for group in range(NUM_COLUMNS // RELEASE_GROUP):
+                amounts = slot.counts[group * RELEASE_GROUP:(group + 1) * RELEASE_GROUP]
+                self.returns.setdefault(cycle + READ_TO_RETURN + group, []).append((group, amounts))
+        if self.signal("expiry_advance"):
+            self.expiry = (self.expiry + 1) % NUM_SLOTS
+
+        # a decision in this cycle sees every return of the cycles before
+        for group, amounts in self.returns.pop(cycle - 1, []):
+            for index, amount in enumerate(amounts):
+                self.model.give_back(group * RELEASE_GROUP + index, amount)
+        take = self.takes.pop(cycle, None)
+        if take:
+            take_cycle, column, record, pointers = take
+            decision = self.model.decide(column, record, pointers, 0, True)
+            decision.take_cycle = take_cycle
+            self.outcomes[take_cycle + TAKE_TO_WRITE] = decision
+        self.check_outcome()
+
+    def pointers_now(self):
+        return self.write, self.trigger, self.expiry
+
+    def check_outcome(self):
+        decision = self.outcomes.pop(self.cycle, None)
+        refused = self.signal("refused")
+        late = self.signal("late")
+        appended = self.signal("append_valid")
+        if decision is None:
+            if refused or late or appended:
+                raise GapError(f"cycle {self.cycle}: refused {refused:04x} late {late:04x} appends {appended:04b}")
+            return
+        bit = 1 << decision.column
+        expected = (
+            bit if decision.outcome == REFUSED else 0,
+            bit if decision.outcome == LATE else 0,
+            decision.outcome == ADMITTED,
+        )
+        if (refused, late, bool(appended)) != expected:
+            raise GapError(
+                f"cycle {self.cycle}: record of column {decision.column} for crossing {decision.stamp} taken in "
+                f"cycle {decision.take_cycle}, expected {decision.outcome} {decision.reason}, got refused "
+                f"{refused:04x} late {late:04x} appends {appended:04b}"
+            )
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit):
+        for _ in range(limit):
+            if not self.records:
+                break
+            await self.step()
+        else:
+            raise GapError(f"{len(self.records)} records not taken in {limit} cycles")
+        await self.idle(TAKE_TO_WRITE + 2)
+
+    def check_usage(self, where):
+        usage = self.signal("usage")
+        for column in range(NUM_COLUMNS):
+            value = (usage >> (USAGE_W * column)) & ((1 << USAGE_W) - 1)
+            if value != self.model.usage[column]:
+                raise GapError(f"{where}: usage of column {column} is {value}, model {self.model.usage[column]}")
+
+    async def before_boundary(self):
+        while self.phase != PHASES - 1:
+            await self.step()
+
+
+FILL_FIRST = 130
+FILL_CROSSINGS = 60
+WRITE_POINTER = FILL_FIRST + FILL_CROSSINGS
+TRIAL_COLUMNS = (0, 5, 10, 15)
+POOL_COLUMNS = (1, 2, 3, 4)
+POOL_OFFERS = (2800, 330, 40, 10)
+OFFSETS = range(-2, 8)
+POOL_THRESHOLD = 7
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def reserve_across_release_gap(dut):
+    """Every entry held, a release of one record, and a record of its column offered around it.
+
+    A decision that sees the usage return must admit the record although the release has not
+    spliced its list yet when the record is offered. The release starts in a settle phase, or
+    four cycles after an empty release so that it starts in phase 1 when no record is taken.
+    """
+    bench = ReleaseBench(dut, 61)
+    bench.write = WRITE_POINTER
+    await bench.start()
+    bench.model.threshold = POOL_THRESHOLD
+
+    plan = [(column, offset, shifted) for shifted in (False, True) for column in TRIAL_COLUMNS for offset in OFFSETS]
+    crossings = []
+    crossing = 0
+    for _, _, shifted in plan:
+        crossing += int(shifted)
+        crossings.append(crossing)
+        crossing += 1
+    if crossing > FILL_FIRST:
+        raise GapError(f"{crossing} trial crossings overlap the fill crossings")
+
+    # one record per trial crossing, every column up to its reserve, then the pool
+    placed = [0] * NUM_COLUMNS
+    for (column, _, _), crossing in zip(plan, crossings):
+        bench.records.append((column, bench.record(crossing)))
+        placed[column] += 1
+    for column in range(NUM_COLUMNS):
+        for index in range(RESERVE - placed[column]):
+            bench.records.append((column, bench.record(FILL_FIRST + index % FILL_CROSSINGS)))
+    for column, count in zip(POOL_COLUMNS, POOL_OFFERS):
+        for index in range(count):
+            bench.records.append((column, bench.record(FILL_FIRST + index % FILL_CROSSINGS)))
+    await bench.drain(4 * len(bench.records))
+    await bench.idle(16)
+
+    usage = bench.model.usage
+    if sum(usage) != NUM_BANKS * BANK_DEPTH or min(usage) < RESERVE or any(usage[c] != RESERVE for c in TRIAL_COLUMNS):
+        raise GapError(f"fill left usage {usage}")
+    if bench.signal("has_free"):
+        raise GapError(f"banks {bench.signal('has_free'):04b} still have a free entry with every entry held")
+    bench.check_usage("after the fill")
+
+    # release the empty crossing before the first trial
+    await bench.before_boundary()
+    bench.next_trigger = 0
+    await bench.idle(3 * PHASES)
+
+    gap_trials = set()
+    for index, ((column, offset, shifted), crossing) in enumerate(zip(plan, crossings)):
+        await bench.before_boundary()
+        bench.next_trigger = crossing + 1
+        boundary = bench.cycle + 1
+        start = boundary + SETTLE_PHASE + (4 if shifted else 0)
+        stamp = FILL_FIRST + index % FILL_CROSSINGS
+
+        def offer(column=column, stamp=stamp):
+            bench.records.append((column, bench.record(stamp)))
+
+        bench.hooks.setdefault(start + offset, []).append(offer)
+        while bench.cycle < start + offset + 1 or bench.records or bench.takes or bench.outcomes:
+            await bench.step()
+        await bench.idle(2 * PHASES)
+
+        release_cycle, released, count = bench.releases[-1]
+        take_cycle, offered_cycle, _ = bench.last_take
+        if released != crossing or count != 1:
+            raise GapError(f"trial {index}: released crossing {released} with {count} records")
+        group = column // RELEASE_GROUP
+        first_seen = release_cycle + TAKE_TO_DECIDE + group
+        gap = offered_cycle >= first_seen and offered_cycle <= release_cycle + READ_TO_RETURN
+        if gap:
+            gap_trials.add((group, (release_cycle - boundary) % PHASES, offered_cycle - release_cycle))
+        dut._log.info(
+            f"trial {index}: column {column}, release in phase {(release_cycle - boundary) % PHASES}, "
+            f"offered at {offered_cycle - release_cycle:+d}, taken at {take_cycle - release_cycle:+d}, "
+            f"usage {bench.model.usage[column]}"
+        )
+
+        # top the buffer up again, by one record of the column if its gap record was refused
+        bench.records.append((column, bench.record(stamp)))
+        await bench.drain(WAIT_LIMIT)
+        if sum(bench.model.usage) != NUM_BANKS * BANK_DEPTH:
+            raise GapError(f"trial {index}: {sum(bench.model.usage)} entries held after the top-up")
+        bench.check_usage(f"trial {index}")
+
+    # the gap holds the cycles from the first decision that sees the return to the splice
+    expected = {(0, 5, 2), (0, 5, 3), (1, 5, 3), (0, 1, 2), (0, 1, 3), (1, 1, 3)}
+    if not expected <= gap_trials:
+        raise GapError(f"gap cases {sorted(expected - gap_trials)} never built")

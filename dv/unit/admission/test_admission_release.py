@@ -1,0 +1,17 @@
+from pathlib import Path
+
+import pytest
+from unit_build import UnitBuild
+
+UNIT_FOLDERS = ("rtl/common/", "rtl/interfaces/", "rtl/bank/", "rtl/admission/", "rtl/index/", "rtl/release/")
+TESTS = ["reserve_across_release_gap"]
+
+
+@pytest.fixture(scope="module")
+def built():
+    return UnitBuild(Path(__file__).parent, "admission_release", UNIT_FOLDERS, "khb_admission_release_unit", 20264)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_admission_release(built, testcase):
+    built.run(testcase)
