@@ -960,9 +960,10 @@ Usage reload
 ^^^^^^^^^^^^
 
 In a trusted pass, a column whose usage counter differs from its sum is
-reloaded with the sum. The reload is applied in one cycle together with any
-admission and usage return of that column in the same cycle, so no update is
-lost. The shared count is changed in the same cycle by the difference between
+reloaded with the sum. A reload that the audit issues in cycle r is written
+into the usage counter at the end of cycle r+1, together with every admission
+and usage return of that column in cycles r and r+1, so no update is lost.
+Decisions see the reloaded usage from cycle r+2 on. The shared count is changed in cycle r+1 by the difference between
 the new and the old usage above the reserve of 64, so it stays equal to the sum
 over columns of usage above the reserve. A column that matches is not written,
 and an untrusted pass changes nothing. When nothing has been lost, no reload

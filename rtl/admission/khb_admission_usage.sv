@@ -25,13 +25,27 @@ module khb_admission_usage
     return (value > USAGE_W'(RESERVE)) ? value - USAGE_W'(RESERVE) : '0;
   endfunction
 
-  // reloaded column
-  logic [NUM_COLUMNS-1:0] reload_hit;
+  // per-column release amounts
+  logic [NUM_COLUMNS-1:0][SLOT_COUNT_W-1:0] amount;
+
+  always_comb begin
+    for (int group = 0; group < RELEASE_GROUPS; group++) begin
+      for (int member = 0; member < RELEASE_GROUP; member++) begin
+        amount[group*RELEASE_GROUP+member] =
+            (release_valid && release_group == RELEASE_GROUP_W'(group)) ?
+            release_amount[member] : '0;
+      end
+    end
+  end
+
+  // audit reload, one cycle late
   logic [NUM_COLUMNS-1:0] admitted_last;
-  logic [USAGE_W-1:0] reload_base;
-  logic [USAGE_W-1:0] reload_old;
-  logic [USAGE_W-1:0] shared_base;
-  logic [NUM_COLUMNS-1:0][USAGE_W-1:0] base;
+  logic [USAGE_W-1:0] reload_start;
+  logic [USAGE_W-1:0] reload_released;
+  logic [USAGE_W-1:0] reload_advanced;
+  logic reload_due;
+  logic [COLUMN_W-1:0] reload_due_column;
+  logic [USAGE_W-1:0] reload_due_value;
 
   // The audit value lacks the admission decided in the previous cycle, which it sees only
   // from the write stage, so that admission is added back here.
@@ -43,10 +57,38 @@ module khb_admission_usage
     end
   end
 
-  assign reload_hit = reload_valid ? NUM_COLUMNS'(1) << reload_column : '0;
-  assign reload_base = admitted_last[reload_column] ? reload_value + 1'b1 : reload_value;
-  assign reload_old = usage[reload_column];
-  assign shared_base = reload_valid ? shared + above_reserve(
+  // The reload is registered to keep the audit bus off the shared-count path. The value
+  // carries the return and the admission of the cycle between, as the counter would.
+  assign reload_start = admitted_last[reload_column] ? reload_value + 1'b1 : reload_value;
+  assign reload_released = (reload_start > USAGE_W'(amount[reload_column])) ?
+      reload_start - USAGE_W'(amount[reload_column]) : '0;
+  assign reload_advanced = (increment && increment_hit[reload_column]) ?
+      reload_released + 1'b1 : reload_released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reload_due <= 1'b0;
+    end else begin
+      reload_due <= reload_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reload_due_column <= reload_column;
+    reload_due_value  <= reload_advanced;
+  end
+
+  // reloaded column
+  logic [NUM_COLUMNS-1:0] reload_hit;
+  logic [USAGE_W-1:0] reload_base;
+  logic [USAGE_W-1:0] reload_old;
+  logic [USAGE_W-1:0] shared_base;
+  logic [NUM_COLUMNS-1:0][USAGE_W-1:0] base;
+
+  assign reload_hit = reload_due ? NUM_COLUMNS'(1) << reload_due_column : '0;
+  assign reload_base = reload_due_value;
+  assign reload_old = usage[reload_due_column];
+  assign shared_base = reload_due ? shared + above_reserve(
       reload_base
   ) - above_reserve(
       reload_old
@@ -58,23 +100,11 @@ module khb_admission_usage
     end
   end
 
-  // per-column release amounts
-  logic [NUM_COLUMNS-1:0][SLOT_COUNT_W-1:0] amount;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] released;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] released_plus;
   logic [NUM_COLUMNS-1:0] released_above;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_next;
   logic [NUM_COLUMNS-1:0] usage_load;
-
-  always_comb begin
-    for (int group = 0; group < RELEASE_GROUPS; group++) begin
-      for (int member = 0; member < RELEASE_GROUP; member++) begin
-        amount[group*RELEASE_GROUP+member] =
-            (release_valid && release_group == RELEASE_GROUP_W'(group)) ?
-            release_amount[member] : '0;
-      end
-    end
-  end
 
   // release and admission of one column merge in the same cycle
   always_comb begin
@@ -150,7 +180,7 @@ module khb_admission_usage
   // the shared count, so the sum is exact in the cycle it is written.
   always_comb begin
     recounted_change = '0;
-    if (reload_valid && recounted[reload_column]) begin
+    if (reload_due && recounted[reload_due_column]) begin
       recounted_change = above_reserve(reload_base) - above_reserve(reload_old);
     end
     for (int member = 0; member < RELEASE_GROUP; member++) begin
@@ -205,7 +235,7 @@ module khb_admission_usage
   ) u_shared (
       .clk(clk),
       .rst_n(rst_n),
-      .load(increment || release_valid || reload_valid || recount_last),
+      .load(increment || release_valid || reload_due || recount_last),
       .next(recount_last ? recount_next : shared_next),
       .value(shared),
       .corrected(counter_corrected[NUM_COLUMNS]),

@@ -97,21 +97,31 @@ module khb_admission_checker
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_model;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_model_next;
 
+  function automatic logic [USAGE_W-1:0] advance(input logic [USAGE_W-1:0] start, input int column);
+    logic [SLOT_COUNT_W-1:0] amount;
+    logic [USAGE_W-1:0] value;
+    amount = '0;
+    if (release_valid && int'(release_group) == column / RELEASE_GROUP) begin
+      amount = release_amount[column%RELEASE_GROUP];
+    end
+    value = (start > USAGE_W'(amount)) ? start - USAGE_W'(amount) : '0;
+    if (admit && int'(decide_column) == column) begin
+      value = value + 1'b1;
+    end
+    return value;
+  endfunction
+
+  // A reload lands one cycle after the audit sends it, with the updates of that cycle.
+  logic reload_landing;
+  logic [COLUMN_W-1:0] reload_landing_column;
+  logic [USAGE_W-1:0] reload_landing_value;
+
   always_comb begin
     for (int column = 0; column < NUM_COLUMNS; column++) begin
-      logic [SLOT_COUNT_W-1:0] amount;
-      logic [USAGE_W-1:0] start;
-      start = usage_model[column];
-      if (reload_valid && int'(reload_column) == column) begin
-        start = reload_value + USAGE_W'(admitted_before && int'(admitted_column) == column);
-      end
-      amount = '0;
-      if (release_valid && int'(release_group) == column / RELEASE_GROUP) begin
-        amount = release_amount[column%RELEASE_GROUP];
-      end
-      usage_model_next[column] = (start > USAGE_W'(amount)) ? start - USAGE_W'(amount) : '0;
-      if (admit && int'(decide_column) == column) begin
-        usage_model_next[column] = usage_model_next[column] + 1'b1;
+      if (reload_landing && int'(reload_landing_column) == column) begin
+        usage_model_next[column] = advance(reload_landing_value, column);
+      end else begin
+        usage_model_next[column] = advance(usage_model[column], column);
       end
     end
   end
@@ -119,9 +129,16 @@ module khb_admission_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       usage_model <= '0;
+      reload_landing <= 1'b0;
     end else begin
       usage_model <= usage_model_next;
+      reload_landing <= reload_valid;
     end
+    reload_landing_column <= reload_column;
+    reload_landing_value <= advance(
+        reload_value + USAGE_W'(admitted_before && admitted_column == reload_column),
+        int'(reload_column)
+    );
   end
 
   int shared_sum;

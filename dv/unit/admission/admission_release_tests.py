@@ -65,6 +65,12 @@ class ReleaseBench:
         self.hooks = {}
         self.last_take = None
         self.started = False
+        self.live_time = False
+        self.last_decision = None
+        self.reload = None
+        self.landing = {}
+        self.offset = [0] * NUM_COLUMNS
+        self.check_counters = False
 
     def signal(self, name):
         return int(getattr(self.dut, name).value)
@@ -94,6 +100,9 @@ class ReleaseBench:
         dut.record_valid.value = 0
         dut.record_data.value = 0
         dut.ready.value = 0
+        dut.reload_valid.value = 0
+        dut.reload_column.value = 0
+        dut.reload_value.value = 0
         self.drive_time()
         self.drive_config()
         dut.rst_n.value = 0
@@ -117,6 +126,9 @@ class ReleaseBench:
         self.cycle += 1
         if self.cycle > 1:
             self.phase = (self.phase + 1) % PHASES
+            if self.phase == 0 and self.live_time:
+                self.write = (self.write + 1) % NUM_SLOTS
+                self.trigger = (self.trigger + 1) % NUM_SLOTS
             if self.phase == 0 and self.next_trigger is not None:
                 self.trigger = self.next_trigger
                 self.next_trigger = None
@@ -125,6 +137,7 @@ class ReleaseBench:
         self.drive_time()
         self.drive_config()
         dut.ready.value = int(self.started)
+        self.drive_reload()
         offered = self.records[0] if self.records else None
         dut.record_valid.value = int(offered is not None)
         if offered:
@@ -158,17 +171,51 @@ class ReleaseBench:
         if self.signal("expiry_advance"):
             self.expiry = (self.expiry + 1) % NUM_SLOTS
 
+        # the counters now hold every update up to the cycle before
+        if self.check_counters:
+            self.compare_counters()
+
         # a decision in this cycle sees every return of the cycles before
-        for group, amounts in self.returns.pop(cycle - 1, []):
-            for index, amount in enumerate(amounts):
-                self.model.give_back(group * RELEASE_GROUP + index, amount)
         take = self.takes.pop(cycle, None)
         if take:
             take_cycle, column, record, pointers = take
             decision = self.model.decide(column, record, pointers, 0, True)
             decision.take_cycle = take_cycle
             self.outcomes[take_cycle + TAKE_TO_WRITE] = decision
+            self.last_decision = (cycle, column, decision.outcome)
+        for group, amounts in self.returns.pop(cycle, []):
+            for index, amount in enumerate(amounts):
+                self.model.give_back(group * RELEASE_GROUP + index, amount)
+        for column, offset in self.landing.pop(cycle, []):
+            self.model.usage[column] += offset - self.offset[column]
+            self.offset[column] = offset
         self.check_outcome()
+
+    def drive_reload(self):
+        """Drive the reload chosen for this cycle with the value the audit would send.
+
+        The audit value is the usage at the start of the cycle without the admission decided in
+        the cycle before, moved by the column's new offset from its true usage. Decisions see it
+        from two cycles on.
+        """
+        dut = self.dut
+        if self.reload is None:
+            dut.reload_valid.value = 0
+            return
+        column, offset = self.reload
+        self.reload = None
+        true_usage = self.model.usage[column] - self.offset[column]
+        admitted = self.last_decision == (self.cycle - 1, column, ADMITTED)
+        dut.reload_valid.value = 1
+        dut.reload_column.value = column
+        dut.reload_value.value = true_usage - int(admitted) + offset
+        self.landing.setdefault(self.cycle + 1, []).append((column, offset))
+
+    def compare_counters(self):
+        self.check_usage(f"cycle {self.cycle}")
+        shared = self.signal("shared")
+        if shared != self.model.shared():
+            raise GapError(f"cycle {self.cycle}: shared count {shared}, model {self.model.shared()}")
 
     def pointers_now(self):
         return self.write, self.trigger, self.expiry
@@ -321,3 +368,55 @@ async def reserve_across_release_gap(dut):
     expected = {(0, 5, 2), (0, 5, 3), (1, 5, 3), (0, 1, 2), (0, 1, 3), (1, 1, 3)}
     if not expected <= gap_trials:
         raise GapError(f"gap cases {sorted(expected - gap_trials)} never built")
+
+
+RELOAD_COLUMNS = range(8)
+RELOAD_LATENCY = 20
+RELOAD_CROSSINGS = 400
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def reload_meets_updates(dut):
+    """Audit reloads of busy columns, merged with admissions and usage returns around them.
+
+    The usage counters and the shared count must equal the model in every cycle.
+    """
+    bench = ReleaseBench(dut, 62)
+    bench.write = RELOAD_LATENCY
+    await bench.start()
+    bench.check_counters = True
+    bench.live_time = True
+
+    meetings = {"admission": 0, "return": 0}
+    pending = {}
+    decided = {}
+    for _ in range(RELOAD_CROSSINGS * PHASES):
+        if not bench.records:
+            open_crossings = (bench.write - bench.trigger) % NUM_SLOTS
+            stamp = (bench.trigger + 1 + bench.rng.randrange(open_crossings)) % NUM_SLOTS
+            bench.records.append((bench.rng.choice(RELOAD_COLUMNS), bench.record(stamp)))
+        issue = bench.cycle + 1
+        free = [column for column in RELOAD_COLUMNS if pending.get(column, -10) < issue - 2]
+        if bench.rng.random() < 0.3 and free:
+            column = bench.rng.choice(free)
+            bench.reload = (column, bench.rng.randrange(4))
+            pending[column] = issue
+        await bench.step()
+
+        # reloads issued two cycles ago met by the updates of their column since
+        if bench.last_decision and bench.last_decision[2] == ADMITTED:
+            decided[bench.last_decision[0]] = bench.last_decision[1]
+        for column, issued in pending.items():
+            if issued != bench.cycle - 2:
+                continue
+            if column in (decided.get(issued - 1), decided.get(issued), decided.get(issued + 1)):
+                meetings["admission"] += 1
+            group = column // RELEASE_GROUP
+            if any(start + READ_TO_RETURN + group in (issued, issued + 1) for start, _, _ in bench.releases[-2:]):
+                meetings["return"] += 1
+    bench.records.clear()
+    await bench.idle(4 * PHASES)
+
+    dut._log.info(f"{sum(bench.model.admitted)} admitted, {len(bench.releases)} releases, meetings {meetings}")
+    if min(meetings.values()) < 20:
+        raise GapError(f"too few reloads met by an update of their column: {meetings}")

@@ -21,6 +21,11 @@ module khb_admission_release_unit
     input logic [$bits(column_record_t)-1:0] record_data,
     output logic record_ready,
 
+    // audit reload
+    input logic reload_valid,
+    input logic [COLUMN_W-1:0] reload_column,
+    input logic [USAGE_W-1:0] reload_value,
+
     // observed
     output logic release_start,
     output logic [NUM_BANKS-1:0] splice_coming,
@@ -29,6 +34,7 @@ module khb_admission_release_unit
     output logic [NUM_BANKS-1:0] append_valid,
     output logic [NUM_BANKS-1:0] sweeping,
     output logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
+    output logic [USAGE_W-1:0] shared,
     output logic [NUM_COLUMNS-1:0] refused,
     output logic [NUM_COLUMNS-1:0] late,
     output logic clearing
@@ -83,10 +89,11 @@ module khb_admission_release_unit
   assign scrub_index.write_select = '0;
   assign scrub_index.write_data = '0;
 
-  assign audit_bus.reload_valid = 1'b0;
-  assign audit_bus.reload_column = '0;
-  assign audit_bus.reload_value = '0;
+  assign audit_bus.reload_valid = reload_valid;
+  assign audit_bus.reload_column = reload_column;
+  assign audit_bus.reload_value = reload_value;
   assign usage = audit_bus.usage;
+  assign shared = audit_bus.shared;
 
   assign release_start = release_index.read_request && release_index.read_grant;
   assign splice_coming = usage_bus.splice_coming;
