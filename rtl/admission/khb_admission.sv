@@ -262,9 +262,19 @@ module khb_admission
   logic [RELEASE_GROUP_W-1:0] release_group;
   logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount;
 
-  assign release_valid  = usage_bus.release_valid;
-  assign release_group  = usage_bus.release_group;
-  assign release_amount = usage_bus.release_amount;
+  // Release sends each usage return a cycle ahead, so no port reaches the shared count.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+    end else begin
+      release_valid <= usage_bus.release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_group  <= usage_bus.release_group;
+    release_amount <= usage_bus.release_amount;
+  end
 
   khb_admission_usage u_usage (
       .clk(clk),

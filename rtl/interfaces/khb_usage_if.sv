@@ -2,7 +2,7 @@ interface khb_usage_if;
 
   import khb_pkg::*;
 
-  // one group of four column counts of a released slot per cycle
+  // one group of four column counts of a released slot per cycle, a cycle before it is applied
   logic release_valid;
   logic [RELEASE_GROUP_W-1:0] release_group;
   logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount;

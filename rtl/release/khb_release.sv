@@ -159,16 +159,25 @@ module khb_release
     end
   end
 
-  assign usage_bus.release_valid = usage_active;
-  assign usage_bus.release_group = usage_group;
-
   // A decision can see the first usage group from a take in the read data cycle, before the
   // splice is registered, so the banks of that slot count as coming from that cycle.
   assign usage_bus.splice_coming = splice_pending | (data_stage ? splice_wanted : '0);
 
+  // Admission registers the return, so each group goes out one cycle ahead. The first group
+  // comes straight from the read data.
+  logic [RELEASE_GROUP_W-1:0] ahead_group;
+  logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] applied_amount;
+
+  assign ahead_group = data_stage ? '0 : usage_group + 1'b1;
+  assign usage_bus.release_valid = data_stage ? !index_bus.read_uncorrectable.column_count :
+      usage_active && usage_group != RELEASE_GROUP_W'(RELEASE_GROUPS - 1);
+  assign usage_bus.release_group = ahead_group;
+
   always_comb begin
     for (int column = 0; column < RELEASE_GROUP; column++) begin
-      usage_bus.release_amount[column] = counts[int'(usage_group)*RELEASE_GROUP+column];
+      usage_bus.release_amount[column] = data_stage ? index_bus.read_data.column_count[column] :
+          counts[int'(ahead_group)*RELEASE_GROUP+column];
+      applied_amount[column] = counts[int'(usage_group)*RELEASE_GROUP+column];
     end
   end
 
@@ -178,7 +187,7 @@ module khb_release
   assign audit_bus.release_lost  = counts_lost;
   assign audit_bus.return_valid  = usage_active;
   assign audit_bus.return_group  = usage_group;
-  assign audit_bus.return_amount = usage_bus.release_amount;
+  assign audit_bus.return_amount = applied_amount;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_audit
     assign audit_bus.release_list_count[bank] = lists[bank].count;

@@ -99,6 +99,7 @@ class AdmissionBench:
         self.release = None
         self.pending_returns = [0] * NUM_COLUMNS
         self.usage_drive = None
+        self.usage_applied = []
         self.splices = [deque() for _ in range(NUM_BANKS)]
         self.live = [set() for _ in range(NUM_BANKS)]
         self.readbacks = deque()
@@ -244,14 +245,16 @@ class AdmissionBench:
         else:
             dut.record_valid.value = 0
 
-        # usage returned
+        # usage returned, driven the cycle before admission applies it
+        for column, amount in self.usage_applied:
+            self.model.give_back(column, amount)
+        self.usage_applied = []
         if self.usage_drive:
             group, amounts = self.usage_drive
             dut.usage_valid.value = 1
             dut.usage_group.value = group
             dut.usage_amount.value = sum(amount << (SLOT_COUNT_W * index) for index, amount in enumerate(amounts))
-            for index, amount in enumerate(amounts):
-                self.model.give_back(group * RELEASE_GROUP + index, amount)
+            self.usage_applied = [(group * RELEASE_GROUP + index, amount) for index, amount in enumerate(amounts)]
             self.usage_drive = None
         else:
             dut.usage_valid.value = 0
