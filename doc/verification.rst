@@ -3,9 +3,10 @@ Verification
 
 Koshiki-HB is verified against one transaction-level reference model
 (``dv/model``) with cocotb tests on Verilator. Unit testbenches cover the
-common modules, the bank, admission with the index, the trigger matcher, the
-output link and the scrubber, and the top-level tests in ``dv/tests`` run in
-the default build and in the lite build (``TRIPLICATE=0 SCRUBBER=0``).
+common modules, the bank, admission with the index (alone and with release),
+the trigger matcher, the output link and the scrubber, and the top-level tests
+in ``dv/tests`` run in the default build and in the lite build
+(``TRIPLICATE=0 SCRUBBER=0``).
 Concurrent assertions and cover properties sit in the checker modules of
 ``rtl/khb_checkers.f``, which are bound to the units in every simulation.
 
