@@ -354,10 +354,14 @@ of the README.
        reserve, until the audit reloads the column (until reset in the lite
        build).
      - serious
-     - None yet. Triplicated usage counters and shared count, like the
-       pointers, would outvote one upset copy. The specification states the
-       effect.
-     - None. No test deposits a double error in a usage counter.
+     - Every usage counter and the shared count is held in two SECDED
+       codewords in both builds. A counter whose codeword reads
+       uncorrectable takes the value of the other codeword and rewrites the
+       bad one from it, so no scrubber is needed. Only a double error in both
+       words of one counter at once is still copied by the recount.
+     - ``dv/unit/admission::shared_count_double_error``, which deposits a
+       double error in each word of a usage counter and of the shared count
+       under traffic
    * - R3-5
      - A recount reads a column before an audit reload of the same column and
        writes its sum after it, so the shared count keeps the difference.

@@ -335,15 +335,19 @@ take.
 Counter upsets
 ^^^^^^^^^^^^^^
 
-The 16 usage counters and the shared count are SECDED-coded registers (upset
-source 11), and all 17 codewords are decoded in every cycle. A single error is
-corrected in the cycle it appears, written back corrected at the end of that
-cycle and counted once in CORRECTED[11]. An uncorrectable codeword is counted
-once in UNCORRECTABLE[11], in the cycle in which it first reads uncorrectable,
-which is the cycle in which the upset lands. Its data bits are used as they are
-stored until the register is next written.
+Each of the 16 usage counters and the shared count is held in two
+SECDED codewords with the same value (upset source 11), in both builds, and
+all 34 codewords are decoded in every cycle. A single error is corrected in
+the cycle it appears, written back corrected at the end of that cycle and
+counted once in CORRECTED[11]. An uncorrectable codeword is counted once in
+UNCORRECTABLE[11], in the cycle in which it first reads uncorrectable, which is
+the cycle in which the upset lands. In that cycle the counter takes the value
+of its other codeword, and the uncorrectable codeword is rewritten from the
+other at the end of the cycle. When both codewords of one counter are
+uncorrectable at once, the data bits of the first are used as they are stored
+until the counter is next written.
 
-When any of the 17 codewords is first read uncorrectable in cycle e, admission
+When any of the 34 codewords is first read uncorrectable in cycle e, admission
 recounts the shared count from the usage counters. It reads one usage counter
 per cycle, column 0 in cycle e+1 to column 15 in cycle e+16, merges every
 admission, usage return and audit reload of those cycles exactly (a change to
@@ -354,7 +358,7 @@ e+16. A codeword first read uncorrectable during a recount starts it again
 from column 0. From the end of a recount until a codeword is next read
 uncorrectable, the shared count equals that sum in every cycle.
 
-The shared count is not trusted from the cycle in which any of the 17
+The shared count is not trusted from the cycle in which any of the 34
 codewords is first read uncorrectable up to the last cycle of the recount that
 follows, which is 17 cycles when no other upset meets it. A record decided in
 one of these cycles (a take in cycle t is decided in cycle t+2) is refused
@@ -364,16 +368,15 @@ because of it, and is otherwise unchanged, so an upset of the shared count
 itself can only refuse records above the reserve for the length of the
 recount.
 
-A usage counter is not recounted. A column whose usage codeword was
-uncorrectable is decided with its stored data bits, and the recount makes the
-shared count agree with them, so records above the reserve are refused during
-that recount as well. After the recount the shared count includes the wrong
-usage, so it can close the pool for every column when the stored value is too
-high, or admit beyond the pool when it is too low. The accounting audit
-reloads that column at the end of its next trusted pass (see Usage reload),
-and the reload moves the shared count by the same difference. In the lite
-build the column and the shared count keep the error until reset. A usage
-return larger than the stored usage leaves it at zero.
+A double error in one codeword of a usage counter therefore leaves the usage
+of its column unchanged, and the recount that follows finds the same shared
+count. A usage counter is not recounted. Only a double error in both
+codewords of one counter at once loses its value. The column is then decided
+with the stored data bits, the recount makes the shared count agree with them,
+and the accounting audit reloads the column at the end of its next trusted
+pass (see Usage reload). In the lite build the column and the shared count
+then keep the error until reset. A usage return larger than the stored usage
+leaves it at zero.
 
 Usage return
 ~~~~~~~~~~~~
@@ -706,8 +709,9 @@ scrubbed slot codeword uncorrectable, in use    not rewritten, UNCORRECTABLE[8],
 scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as zero, UNCORRECTABLE[8], no quarantine
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
 uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11]
-uncorrectable shared count                      records at or above the reserve refused until the recount ends 16 cycles later, UNCORRECTABLE[11]
-uncorrectable usage counter                     column decided with the stored value until the audit reloads it, records at or above the reserve refused until the recount ends, UNCORRECTABLE[11]
+uncorrectable shared count word                 value taken from the other word, records at or above the reserve refused until the recount ends 16 cycles later, UNCORRECTABLE[11]
+uncorrectable usage counter word                value taken from the other word, records at or above the reserve refused until the recount ends, UNCORRECTABLE[11]
+both words of one usage counter uncorrectable   column decided with the stored value until the audit reloads it
 no free entry in any bank in service            not stored, REFUSED[c], drop bit
 quarantined bank in the default build           rebuilt once every crossing open at the quarantine is released
 uncorrectable column counts at release          usage of that slot is not returned
@@ -1042,8 +1046,8 @@ but has no effect. Single errors are corrected only on the way out and in
 read-modify-writes. A quarantined bank stays out of service until the next
 reset, and the pool capacity stays 1,024 lower for it. Usage that a release
 could not return because of an uncorrectable column-count codeword is not
-restored before reset either, and neither is a usage counter whose codeword
-was uncorrectable. The recount of the shared count after a counter upset is
+restored before reset either, and neither is a usage counter whose two
+codewords were uncorrectable at once. The recount of the shared count after a counter upset is
 part of admission and works as in the default build, so an uncorrectable
 shared count refuses records above the reserve for the same 17 cycles and is
 then exact again. With TRIPLICATE set to 0
@@ -1127,10 +1131,12 @@ u_matcher.u_run_ram.memory[run]                   {check (7), length (9), trunca
 u_matcher.u_trigger_queue.g_entry[i].u_entry      trigger queue entry i, SECDED word of tag and crossing
 u_matcher.u_trigger_queue.g_entry[i].u_binding    copy[0..2] of {window_less_one (2), first_run (7)}
 u_admission.u_usage.g_usage[c].u_usage.stored     {check (6), usage of column c (13)}
+u_admission.u_usage.g_usage[c].u_twin.stored      {check (6), usage of column c (13)}, second word
 g_bank[b].u_bank.u_free_list.u_free_head.stored   {check (5), free-list head entry (10)}
 g_bank[b].u_bank.u_free_list.u_free_tail.stored   {check (5), free-list tail entry (10)}
 g_bank[b].u_bank.u_free_list.u_free_count.stored  {check (5), free count of bank b (11)}
 u_admission.u_usage.u_shared.stored               {check (6), shared count (13)}
+u_admission.u_usage.u_shared_twin.stored          {check (6), shared count (13)}, second word
 u_timebase.u_write_ptr.copy[i]                    write pointer copy i
 u_timebase.u_trigger_ptr.copy[i]                  trigger pointer copy i
 u_timebase.u_expiry_ptr.copy[i]                   expiry pointer copy i

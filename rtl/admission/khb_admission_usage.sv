@@ -20,6 +20,7 @@ module khb_admission_usage
 
   localparam int DROP_SUM_W = SLOT_COUNT_W + $clog2(RELEASE_GROUP);
   localparam int NUM_COUNTERS = NUM_COLUMNS + 1;
+  localparam int NUM_WORDS = 2 * NUM_COUNTERS;
 
   function automatic logic [USAGE_W-1:0] above_reserve(input logic [USAGE_W-1:0] value);
     return (value > USAGE_W'(RESERVE)) ? value - USAGE_W'(RESERVE) : '0;
@@ -150,11 +151,22 @@ module khb_admission_usage
   assign shared_less_plus = shared_less + 1'b1;
   assign shared_next = shared_bump ? shared_less_plus : shared_less;
 
-  // coded counters
-  logic [NUM_COUNTERS-1:0] counter_corrected;
-  logic [NUM_COUNTERS-1:0] counter_uncorrectable;
-  logic [NUM_COUNTERS-1:0] counter_uncorrectable_seen;
-  logic [NUM_COUNTERS-1:0] counter_uncorrectable_first;
+  // coded counters, two words each
+  logic [NUM_WORDS-1:0] counter_corrected;
+  logic [NUM_WORDS-1:0] counter_uncorrectable;
+  logic [NUM_WORDS-1:0] counter_uncorrectable_seen;
+  logic [NUM_WORDS-1:0] counter_uncorrectable_first;
+  logic [NUM_COUNTERS-1:0] first_bad;
+  logic [NUM_COUNTERS-1:0] twin_bad;
+  logic [NUM_COUNTERS-1:0] counter_load;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] counter_next;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] first_value;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] twin_value;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] counter_value;
+  logic [NUM_COLUMNS-1:0] usage_lost;
+
+  assign first_bad = counter_uncorrectable[NUM_COUNTERS-1:0];
+  assign twin_bad  = counter_uncorrectable[NUM_WORDS-1:NUM_COUNTERS];
 
   // shared count recount, one column per cycle
   logic recount_start;
@@ -214,6 +226,26 @@ module khb_admission_usage
   // no pool decisions from the shared count between an upset and the end of its recount
   assign shared_trusted = !recount_active && !recount_start;
 
+  assign counter_load   = {increment || release_valid || reload_due || recount_last, usage_load};
+  assign counter_next   = {recount_last ? recount_next : shared_next, usage_next};
+
+  // A word that reads uncorrectable is replaced by its twin and rewritten from it, so a double
+  // error in one word never reaches a decision or the recount.
+  logic [NUM_COUNTERS-1:0] first_load;
+  logic [NUM_COUNTERS-1:0] twin_load;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] first_next;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] twin_next;
+
+  always_comb begin
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      first_load[counter] = counter_load[counter] || (first_bad[counter] && !twin_bad[counter]);
+      twin_load[counter] = counter_load[counter] || (twin_bad[counter] && !first_bad[counter]);
+      first_next[counter] = counter_load[counter] ? counter_next[counter] : twin_value[counter];
+      twin_next[counter] = counter_load[counter] ? counter_next[counter] : first_value[counter];
+      counter_value[counter] = first_bad[counter] ? twin_value[counter] : first_value[counter];
+    end
+  end
+
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_usage
     khb_coded_reg #(
         .WIDTH(USAGE_W),
@@ -221,11 +253,24 @@ module khb_admission_usage
     ) u_usage (
         .clk(clk),
         .rst_n(rst_n),
-        .load(usage_load[column]),
-        .next(usage_next[column]),
-        .value(usage[column]),
+        .load(first_load[column]),
+        .next(first_next[column]),
+        .value(first_value[column]),
         .corrected(counter_corrected[column]),
         .uncorrectable(counter_uncorrectable[column])
+    );
+
+    khb_coded_reg #(
+        .WIDTH(USAGE_W),
+        .RESET_VALUE('0)
+    ) u_twin (
+        .clk(clk),
+        .rst_n(rst_n),
+        .load(twin_load[column]),
+        .next(twin_next[column]),
+        .value(twin_value[column]),
+        .corrected(counter_corrected[NUM_COUNTERS+column]),
+        .uncorrectable(counter_uncorrectable[NUM_COUNTERS+column])
     );
   end
 
@@ -235,12 +280,29 @@ module khb_admission_usage
   ) u_shared (
       .clk(clk),
       .rst_n(rst_n),
-      .load(increment || release_valid || reload_due || recount_last),
-      .next(recount_last ? recount_next : shared_next),
-      .value(shared),
+      .load(first_load[NUM_COLUMNS]),
+      .next(first_next[NUM_COLUMNS]),
+      .value(first_value[NUM_COLUMNS]),
       .corrected(counter_corrected[NUM_COLUMNS]),
       .uncorrectable(counter_uncorrectable[NUM_COLUMNS])
   );
+
+  khb_coded_reg #(
+      .WIDTH(USAGE_W),
+      .RESET_VALUE('0)
+  ) u_shared_twin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(twin_load[NUM_COLUMNS]),
+      .next(twin_next[NUM_COLUMNS]),
+      .value(twin_value[NUM_COLUMNS]),
+      .corrected(counter_corrected[NUM_WORDS-1]),
+      .uncorrectable(counter_uncorrectable[NUM_WORDS-1])
+  );
+
+  assign usage = counter_value[NUM_COLUMNS-1:0];
+  assign shared = counter_value[NUM_COLUMNS];
+  assign usage_lost = first_bad[NUM_COLUMNS-1:0] & twin_bad[NUM_COLUMNS-1:0];
 
   // pulse once per uncorrectable word because its bits stay until the next load
   always_ff @(posedge clk) begin

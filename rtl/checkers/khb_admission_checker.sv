@@ -32,7 +32,7 @@ module khb_admission_checker
     input logic [NUM_BANKS-1:0] append_valid,
     input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     input logic state_uncorrectable,
-    input logic [NUM_COLUMNS-1:0] usage_uncorrectable_first,
+    input logic [NUM_COLUMNS-1:0] usage_lost,
     input logic shared_trusted,
     input logic recount_active,
     input logic recount_last,
@@ -64,8 +64,8 @@ module khb_admission_checker
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
 
-  // Usage cannot be checked once a usage codeword was lost. The shared count is recounted, so
-  // an upset of its own word leaves every check below in force.
+  // Usage cannot be checked once both words of a usage counter were lost. An upset of one word
+  // is covered by its twin, and the shared count is recounted, so every check stays in force.
   logic state_lost;
   logic state_lost_before;
 
@@ -77,7 +77,7 @@ module khb_admission_checker
     end
   end
 
-  assign state_lost = state_lost_before || usage_uncorrectable_first != '0;
+  assign state_lost = state_lost_before || usage_lost != '0;
 
   // A reload value stands for the column before the admission decided in the previous cycle,
   // so the model adds that admission back.
@@ -320,7 +320,7 @@ bind khb_admission khb_admission_checker u_checker (
     .*,
     .record_valid(record_bus.valid),
     .record_ready(record_bus.ready),
-    .usage_uncorrectable_first(u_usage.counter_uncorrectable_first[NUM_COLUMNS-1:0]),
+    .usage_lost(u_usage.usage_lost),
     .recount_active(u_usage.recount_active),
     .recount_last(u_usage.recount_last),
     .decide_slot(stage2.entry.record.stamp),

@@ -1361,32 +1361,38 @@ async def shared_count_double_error(dut):
         await bench.finish()
         return bench.model.refused[hot] - refused_before
 
-    shared_handle = usage_block.u_shared.stored
-    true_shared = counter_value(shared_handle)
-    if true_shared >> 10:
-        raise AdmissionError(f"shared count {true_shared} already has bit 10 or 11 set")
-    refused = await upset_in_traffic(shared_handle, (10, 11), None)
-    dut._log.info(f"shared count upset: {refused} records of the hot column refused during the recount")
-    if not refused or bench.model.refused[quiet]:
-        raise AdmissionError(f"{refused} hot and {bench.model.refused[quiet]} quiet refusals around the upset")
-    if int(usage_block.shared.value) != bench.model.shared():
-        raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}")
+    # a double error in either word of the shared count: the recount refuses the hot column
+    for name in ("u_shared", "u_shared_twin"):
+        shared_handle = getattr(usage_block, name).stored
+        true_shared = counter_value(shared_handle)
+        if true_shared >> 10:
+            raise AdmissionError(f"shared count {true_shared} already has bit 10 or 11 set")
+        refused = await upset_in_traffic(shared_handle, (10, 11), None)
+        dut._log.info(f"{name} upset: {refused} records of the hot column refused during the recount")
+        if not refused or bench.model.refused[quiet]:
+            raise AdmissionError(f"{refused} hot and {bench.model.refused[quiet]} quiet refusals around the upset")
+        if int(usage_block.shared.value) != bench.model.shared():
+            raise AdmissionError(
+                f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}"
+            )
 
-    # a usage counter upset: the column keeps its stored bits and the shared count follows them
-    usage_handle = usage_block.g_usage[hot].u_usage.stored
-    stored = counter_value(usage_handle)
-    if stored & 0b11 << 9:
-        raise AdmissionError(f"usage {stored} already has bit 9 or 10 set")
-
-    def raise_usage():
-        bench.model.usage[hot] ^= 0b11 << 9
-
-    refused = await upset_in_traffic(usage_handle, (9, 10), raise_usage)
-    dut._log.info(f"usage counter upset: {refused} records of the hot column refused, usage {bench.model.usage[hot]}")
-    if int(usage_block.shared.value) != bench.model.shared():
-        raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}")
-    if bench.state_uncorrectable != 2:
-        raise AdmissionError(f"{bench.state_uncorrectable} uncorrectable counter words counted, expected 2")
+    # a double error in either word of a usage counter: the other word keeps the column's usage
+    counter = usage_block.g_usage[hot]
+    for name in ("u_usage", "u_twin"):
+        usage_handle = getattr(counter, name).stored
+        if counter_value(usage_handle) & 0b11 << 9:
+            raise AdmissionError(f"usage {counter_value(usage_handle)} already has bit 9 or 10 set")
+        refused = await upset_in_traffic(usage_handle, (9, 10), None)
+        dut._log.info(f"{name} upset of column {hot}: {refused} records refused, usage {bench.model.usage[hot]}")
+        words = [counter_value(getattr(counter, word).stored) for word in ("u_usage", "u_twin")]
+        if words != [bench.model.usage[hot]] * 2:
+            raise AdmissionError(f"usage words {words} after the upset, model {bench.model.usage[hot]}")
+        if int(usage_block.shared.value) != bench.model.shared():
+            raise AdmissionError(
+                f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}"
+            )
+    if bench.state_uncorrectable != 4:
+        raise AdmissionError(f"{bench.state_uncorrectable} uncorrectable counter words counted, expected 4")
 
     # returns still merge with the recount result
     await bench.idle(210 * PHASES)

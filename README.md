@@ -29,8 +29,8 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
 - A 512-slot crossing index, SECDED per codeword, on a fixed 8-cycle port frame.
 - Triplicated phase, crossing pointers and trigger-queue bindings, read through one majority gate per bit and rewritten
   every cycle.
-- SECDED-coded usage counters and shared count, with an exact recount of the shared count within 17 cycles of an
-  uncorrectable counter word.
+- Usage counters and shared count held in two SECDED-coded words each, so a double error in one word loses nothing,
+  and an exact recount of the shared count within 17 cycles of an uncorrectable counter word.
 - A 32-deep trigger queue, windows of 1 to 4 crossings, and read-once crossing runs shared by overlapping windows.
 - One 64-bit output with event and service virtual channels, credit flow control, and at least one service word in
   eight under load.
@@ -54,7 +54,7 @@ in `doc/verification.rst`.
 | `rtl/` | design sources, `khb.f` (design) and `khb_checkers.f` (bound assertion checkers), lint waivers and format flags |
 | `dv/model/` | transaction-level reference model of the block |
 | `dv/tb/`, `dv/tests/` | top-level cocotb testbench and tests |
-| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index, ingress, matcher, output, registers, scrubber and timebase |
+| `dv/unit/` | unit testbenches of the common modules, bank, admission with the index (alone and with release), ingress, matcher, output, registers, scrubber and timebase |
 | `dv/coverage/` | coverage switch of the simulation builds, coverage report and its exclusions |
 | `dv/formal/` | proof harnesses, miters and SymbiYosys tasks at the proof size, and their runner |
 | `dv/gate/` | gate-level runner and cases for the default netlist |
@@ -228,7 +228,6 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | --- | --- |
 | layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
 | formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to depth 81, which ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
-| usage counter upset | A double error in one usage counter is counted, and the recount makes the shared count follow the stored value. Until the audit reloads the column (until reset in the lite build), a value too high closes the pool for every column and one too low can admit beyond the pool and deny another column its reserve (design review R3-4). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a usage return or a quota change in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
 | free-list registers in one cycle | `top_quarantine::free_list_registers_same_cycle` fails as expected in both builds: double errors in the free-list registers of three banks found in one cycle quarantine all three banks, but UNCORRECTABLE[11] counts one word instead of three. |
