@@ -386,6 +386,11 @@ of the README.
        usage return or a quota change in force at its decision would admit
        it.
      - minor
-     - None yet. The take rule would have to use the quota of the decision
-       and wait for a return issued in the take cycle or the next.
-     - None
+     - Partly. A record whose column has a usage return in the cycle before
+       its take, the take cycle or the cycle after waits for an entry like
+       any other, because the return can reach its decision. A quota change
+       or an audit reload in force at the decision still leaves the record
+       refused.
+     - ``dv/unit/admission::quota_across_release_gap`` (the gap case of R3-1
+       with the columns at a quota of 64) for usage returns. None for quota
+       changes.

@@ -247,7 +247,9 @@ of these holds:
 
 #. The record is late.
 #. A decision in the cycle before would find usage(c) ≥ QUOTA[c], or usage(c)
-   ≥ 64 with a pool capacity of zero.
+   ≥ 64 with a pool capacity of zero, and no usage return of column c takes
+   place in the cycle before the take, the cycle of the take or the cycle
+   after (see Usage return).
 #. A bank in service has an unreserved prefetched entry.
 #. No bank in service has a free entry.
 
@@ -262,8 +264,8 @@ the record's append or refusal three cycles after the take, and the entry can
 be reserved again from the next cycle. Only a record that reserved an entry
 can be admitted (condition 4 of the decision). A record taken by the fourth
 condition is therefore refused unless it is late, and so is a record taken by
-the second condition with no unreserved entry, even when usage returned before
-its decision would have admitted it. A record whose bank leaves service
+the second condition with no unreserved entry, even when a quota change or an
+audit reload in force at its decision would have admitted it. A record whose bank leaves service
 before its decision is refused, and only a record decided while its bank was
 in service is appended to a bank that is quarantined afterwards.
 

@@ -72,6 +72,7 @@ module khb_admission
   logic reserve;
   logic placeable;
   logic [NUM_COLUMNS-1:0] entry_needless;
+  logic [NUM_COLUMNS-1:0] returning;
   column_record_t offered;
 
   always_comb begin
@@ -108,11 +109,11 @@ module khb_admission
   // a list on its way from a started release. Counting those lists keeps a record whose usage
   // return is already visible to its decision from being taken before the splice and refused.
   // Late records, records that no bank can place and records of a column that the previous
-  // cycle's counts refuse go through to be counted. The last still reserve an entry when one
-  // is there, so a usage return before their decision admits them as before.
+  // cycle's counts refuse, with no usage return of the column on the way to their decision,
+  // go through to be counted. The last still reserve an entry when one is there.
   assign any_free = |(bank_in_service & (bank_has_free | usage_bus.splice_coming));
   assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
-  assign placeable = offered_open && !entry_needless[offered.column];
+  assign placeable = offered_open && !(entry_needless[offered.column] && !returning[offered.column]);
   assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !placeable);
   assign take = record_bus.valid && record_bus.ready;
   assign reserve = take && offered_open && reservation_valid;
@@ -325,6 +326,33 @@ module khb_admission
       end
     end
   end
+
+  // A usage return that moves a column between the counts above and the decision of a take in
+  // this cycle can admit its record, so the record waits for an entry like any other.
+  logic [NUM_COLUMNS-1:0] returning_now;
+  logic [NUM_COLUMNS-1:0] returning_next;
+  logic [NUM_COLUMNS-1:0] returning_before;
+
+  always_comb begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      returning_now[column] = release_valid &&
+          int'(release_group) == column / RELEASE_GROUP &&
+          release_amount[column%RELEASE_GROUP] != '0;
+      returning_next[column] = usage_bus.release_valid &&
+          int'(usage_bus.release_group) == column / RELEASE_GROUP &&
+          usage_bus.release_amount[column%RELEASE_GROUP] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returning_before <= '0;
+    end else begin
+      returning_before <= returning_now;
+    end
+  end
+
+  assign returning = returning_before | returning_now | returning_next;
 
   // slot update for the write stage
   slot_select_t   decide_select;

@@ -13,6 +13,7 @@ from admission_model import (
     NUM_BANKS,
     NUM_COLUMNS,
     NUM_SLOTS,
+    QUOTA_RESET,
     RECORD_W,
     REFUSED,
     RESERVE,
@@ -277,18 +278,19 @@ OFFSETS = range(-2, 8)
 POOL_THRESHOLD = 7
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
-async def reserve_across_release_gap(dut):
+async def gap_trials(dut, seed, trial_quota):
     """Every entry held, a release of one record, and a record of its column offered around it.
 
     A decision that sees the usage return must admit the record although the release has not
     spliced its list yet when the record is offered. The release starts in a settle phase, or
     four cycles after an empty release so that it starts in phase 1 when no record is taken.
     """
-    bench = ReleaseBench(dut, 61)
+    bench = ReleaseBench(dut, seed)
     bench.write = WRITE_POINTER
     await bench.start()
     bench.model.threshold = POOL_THRESHOLD
+    for column in TRIAL_COLUMNS:
+        bench.model.quota[column] = trial_quota
 
     plan = [(column, offset, shifted) for shifted in (False, True) for column in TRIAL_COLUMNS for offset in OFFSETS]
     crossings = []
@@ -326,7 +328,7 @@ async def reserve_across_release_gap(dut):
     bench.next_trigger = 0
     await bench.idle(3 * PHASES)
 
-    gap_trials = set()
+    gap_cases = set()
     for index, ((column, offset, shifted), crossing) in enumerate(zip(plan, crossings)):
         await bench.before_boundary()
         bench.next_trigger = crossing + 1
@@ -350,7 +352,7 @@ async def reserve_across_release_gap(dut):
         first_seen = release_cycle + TAKE_TO_DECIDE + group
         gap = offered_cycle >= first_seen and offered_cycle <= release_cycle + READ_TO_RETURN
         if gap:
-            gap_trials.add((group, (release_cycle - boundary) % PHASES, offered_cycle - release_cycle))
+            gap_cases.add((group, (release_cycle - boundary) % PHASES, offered_cycle - release_cycle))
         dut._log.info(
             f"trial {index}: column {column}, release in phase {(release_cycle - boundary) % PHASES}, "
             f"offered at {offered_cycle - release_cycle:+d}, taken at {take_cycle - release_cycle:+d}, "
@@ -366,8 +368,19 @@ async def reserve_across_release_gap(dut):
 
     # the gap holds the cycles from the first decision that sees the return to the splice
     expected = {(0, 5, 2), (0, 5, 3), (1, 5, 3), (0, 1, 2), (0, 1, 3), (1, 1, 3)}
-    if not expected <= gap_trials:
-        raise GapError(f"gap cases {sorted(expected - gap_trials)} never built")
+    if not expected <= gap_cases:
+        raise GapError(f"gap cases {sorted(expected - gap_cases)} never built")
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def reserve_across_release_gap(dut):
+    await gap_trials(dut, 61, QUOTA_RESET)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def quota_across_release_gap(dut):
+    """The trial columns sit at a quota of 64, so the counts of the cycle before a take refuse them."""
+    await gap_trials(dut, 63, RESERVE)
 
 
 RELOAD_COLUMNS = range(8)

@@ -4,7 +4,7 @@ import pytest
 from unit_build import UnitBuild
 
 UNIT_FOLDERS = ("rtl/common/", "rtl/interfaces/", "rtl/bank/", "rtl/admission/", "rtl/index/", "rtl/release/")
-TESTS = ["reserve_across_release_gap", "reload_meets_updates"]
+TESTS = ["reserve_across_release_gap", "quota_across_release_gap", "reload_meets_updates"]
 
 
 @pytest.fixture(scope="module")
