@@ -263,7 +263,8 @@ module khb_admission
   logic [RELEASE_GROUP_W-1:0] release_group;
   logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount;
 
-  // Release sends each usage return a cycle ahead, so no port reaches the shared count.
+  // Release sends each usage return a cycle ahead of its use, and this register keeps the
+  // release signals off the shared-count path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_valid <= 1'b0;
@@ -327,8 +328,8 @@ module khb_admission
     end
   end
 
-  // A usage return that moves a column between the counts above and the decision of a take in
-  // this cycle can admit its record, so the record waits for an entry like any other.
+  // A usage return that lands between the counts of entry_needless and the decision of a take
+  // in this cycle can admit the record, so such a record waits for an entry like any other.
   logic [NUM_COLUMNS-1:0] returning_now;
   logic [NUM_COLUMNS-1:0] returning_next;
   logic [NUM_COLUMNS-1:0] returning_before;
