@@ -265,9 +265,10 @@ be reserved again from the next cycle. Only a record that reserved an entry
 can be admitted (condition 4 of the decision). A record taken by the fourth
 condition is therefore refused unless it is late, and so is a record taken by
 the second condition with no unreserved entry, even when a quota change or an
-audit reload in force at its decision would have admitted it. A record whose bank leaves service
-before its decision is refused, and only a record decided while its bank was
-in service is appended to a bank that is quarantined afterwards.
+audit reload in force at its decision would have admitted it. A record whose
+bank leaves service before its decision is refused, and only a record decided
+while its bank was in service is appended to a bank that is quarantined
+afterwards.
 
 A bank refills its prefetch when its link port is free of appends, splices and
 the crossing reader's reads, which come at most once in three cycles on one
@@ -318,10 +319,10 @@ The reserves are guaranteed only while every bank is in service. With banks
 out, the banks in service can be full of records that were placed before the
 quarantine, and then a record below its reserve is refused. This needs every
 entry of the banks in service to be in a list of the index, so it cannot
-happen while the usage summed over all columns, plus the records of the crossing released last,
-is below 1,024 times the number of banks in service. With three banks out the
-pool capacity is zero, so only columns below their reserves are admitted, and
-the 16 reserves fit exactly in the last bank.
+happen while the usage summed over all columns, plus the records of the
+crossing released last, is below 1,024 times the number of banks in service.
+With three banks out the pool capacity is zero, so only columns below their
+reserves are admitted, and the 16 reserves fit exactly in the last bank.
 
 Nothing waits for a bank that cannot supply an entry. With four banks out, or
 with no free entry left in the banks in service, every record is taken in the
@@ -969,9 +970,10 @@ In a trusted pass, a column whose usage counter differs from its sum is
 reloaded with the sum. A reload that the audit issues in cycle r is written
 into the usage counter at the end of cycle r+1, together with every admission
 and usage return of that column in cycles r and r+1, so no update is lost.
-Decisions see the reloaded usage from cycle r+2 on. The shared count is changed in cycle r+1 by the difference between
-the new and the old usage above the reserve of 64, so it stays equal to the sum
-over columns of usage above the reserve. A column that matches is not written,
+Decisions see the reloaded usage from cycle r+2 on. The shared count is
+changed in cycle r+1 by the difference between the new and the old usage above
+the reserve of 64, so it stays equal to the sum over columns of usage above
+the reserve. A column that matches is not written,
 and an untrusted pass changes nothing. When nothing has been lost, no reload
 takes place. The audit does not check the shared count itself, which is
 recounted by admission after an upset as described under Counter upsets.
@@ -1049,10 +1051,10 @@ read-modify-writes. A quarantined bank stays out of service until the next
 reset, and the pool capacity stays 1,024 lower for it. Usage that a release
 could not return because of an uncorrectable column-count codeword is not
 restored before reset either, and neither is a usage counter whose two
-codewords were uncorrectable at once. The recount of the shared count after a counter upset is
-part of admission and works as in the default build, so an uncorrectable
-shared count refuses records above the reserve for the same 17 cycles and is
-then exact again. With TRIPLICATE set to 0
+codewords were uncorrectable at once. The recount of the shared count after a
+counter upset is part of admission and works as in the default build, so an
+uncorrectable shared count refuses records above the reserve for the same 17
+cycles and is then exact again. With TRIPLICATE set to 0
 every triplicated register is a single copy and POINTER_DISAGREEMENTS stays
 zero.
 
