@@ -332,12 +332,17 @@ of the README.
        and is refused, although its decision sees the column below its
        reserve.
      - serious
-     - None yet. Counting the entries of released lists that wait for their
-       splice as free entries needs a signal from release to admission, or
-       the usage return must follow the splice. The specification states the
-       gap as an exception.
-     - None. The admission checker's ``reserve_finds_an_entry`` assertion
-       would fail on such a record.
+     - Release tells admission which banks receive a list of the slot it has
+       read, from the cycle of the read data until the splice, and admission
+       counts those banks as having a free entry. The record then waits for
+       the prefetch instead of being taken and refused. The usage return
+       keeps its timing.
+     - ``dv/unit/admission::reserve_across_release_gap`` (admission, index,
+       banks and release with every entry held, the record offered from two
+       cycles before to seven after the release start, for a column of each
+       usage group, with the release in phase 5 and in phase 1), which fails
+       before the fix on the admission checker's ``reserve_finds_an_entry``
+       assertion
    * - R3-3
      - A bank is quarantined between the take and the decision of a record
        that reserved its entry. Admission refuses the record while the Errors
@@ -353,11 +358,14 @@ of the README.
        reserve, until the audit reloads the column (until reset in the lite
        build).
      - serious
-     - None yet. Triplicated usage counters and shared count, like the
-       pointers, would outvote one upset copy. The specification states the
-       effect.
-     - ``top_admission::usage_counter_double_error`` shows the stated
-       effect in both builds.
+     - Every usage counter and the shared count is held in two SECDED
+       codewords in both builds. A counter whose codeword reads
+       uncorrectable takes the value of the other codeword and rewrites the
+       bad one from it, so no scrubber is needed. Only a double error in both
+       words of one counter at once is still copied by the recount.
+     - ``dv/unit/admission::shared_count_double_error``, which deposits a
+       double error in each word of a usage counter and of the shared count
+       under traffic
    * - R3-5
      - A recount reads a column before an audit reload of the same column and
        writes its sum after it, so the shared count keeps the difference.
@@ -382,6 +390,11 @@ of the README.
        usage return or a quota change in force at its decision would admit
        it.
      - minor
-     - None yet. The take rule would have to use the quota of the decision
-       and wait for a return issued in the take cycle or the next.
-     - None
+     - Partly. A record whose column has a usage return in the cycle before
+       its take, the take cycle or the cycle after waits for an entry like
+       any other, because the return can reach its decision. A quota change
+       or an audit reload in force at the decision still leaves the record
+       refused.
+     - ``dv/unit/admission::quota_across_release_gap`` (the gap case of R3-1
+       with the columns at a quota of 64) for usage returns. None for quota
+       changes.

@@ -209,12 +209,10 @@ k is the THRESHOLD register (reset 4, a factor of one). A quota of zero turns
 the column off. A quota below 64 limits the column to its quota. Because the 16
 reserves and the pool add up to the 4,096 entries, a column below its reserve
 and its quota is never refused for lack of space while every bank is in
-service, with one exception. When all 4,096 entries are held, the usage that a
-release returns can reach a decision before the release has spliced the lists
-onto the free lists. A record taken in that gap, at most three cycles, finds
-no free entry and is refused by condition 4 although the returned usage puts
-its column below the reserve. The shared count is trusted except while it is
-recounted after an upset, as described under Counter upsets.
+service. This includes a record decided after a usage return whose lists have
+not been spliced yet, because those lists count as free entries (see Free
+entries). The shared count is trusted except while it is recounted after an
+upset, as described under Counter upsets.
 
 An admitted record is placed at the head of its crossing's list in one of the
 banks. Records of one crossing spread over the banks in round robin.
@@ -235,7 +233,13 @@ Free entries
 
 Every bank in service keeps up to two entries of its free list prefetched.
 A free entry of a bank is one in its free list or its prefetch, reserved or
-not. In every admission phase the ingress offers the head record of the first
+not. A bank also counts as having a free entry while a release holds a list
+of that bank that is not yet spliced. This holds from cycle g+2 of a release
+that starts in cycle g (see Usage return), the first take cycle whose
+decision can see the usage that the release returns, up to the splice, after
+which the entries are in the free list. A list whose codeword was
+uncorrectable is never spliced and does not count.
+In every admission phase the ingress offers the head record of the first
 non-empty column after the column taken last, in round-robin order, and it
 chooses again in every cycle, so a waiting record can be passed by a column
 that became non-empty in between. Admission takes the offered record when one
@@ -243,7 +247,9 @@ of these holds:
 
 #. The record is late.
 #. A decision in the cycle before would find usage(c) ≥ QUOTA[c], or usage(c)
-   ≥ 64 with a pool capacity of zero.
+   ≥ 64 with a pool capacity of zero, and no usage return of column c takes
+   place in the cycle before the take, the cycle of the take or the cycle
+   after (see Usage return).
 #. A bank in service has an unreserved prefetched entry.
 #. No bank in service has a free entry.
 
@@ -258,10 +264,11 @@ the record's append or refusal three cycles after the take, and the entry can
 be reserved again from the next cycle. Only a record that reserved an entry
 can be admitted (condition 4 of the decision). A record taken by the fourth
 condition is therefore refused unless it is late, and so is a record taken by
-the second condition with no unreserved entry, even when usage returned before
-its decision would have admitted it. A record whose bank leaves service
-before its decision is refused, and only a record decided while its bank was
-in service is appended to a bank that is quarantined afterwards.
+the second condition with no unreserved entry, even when a quota change or an
+audit reload in force at its decision would have admitted it. A record whose
+bank leaves service before its decision is refused, and only a record decided
+while its bank was in service is appended to a bank that is quarantined
+afterwards.
 
 A bank refills its prefetch when its link port is free of appends, splices and
 the crossing reader's reads, which come at most once in three cycles on one
@@ -311,12 +318,11 @@ crossing. Late records are late whatever the banks.
 The reserves are guaranteed only while every bank is in service. With banks
 out, the banks in service can be full of records that were placed before the
 quarantine, and then a record below its reserve is refused. This needs every
-entry of the banks in service to be in a list of the index or in a released
-list waiting for its splice, so it cannot happen while the
-usage summed over all columns, plus the records of the crossing released last,
-is below 1,024 times the number of banks in service. With three banks out the
-pool capacity is zero, so only columns below their reserves are admitted, and
-the 16 reserves fit exactly in the last bank.
+entry of the banks in service to be in a list of the index, so it cannot
+happen while the usage summed over all columns, plus the records of the
+crossing released last, is below 1,024 times the number of banks in service.
+With three banks out the pool capacity is zero, so only columns below their
+reserves are admitted, and the 16 reserves fit exactly in the last bank.
 
 Nothing waits for a bank that cannot supply an entry. With four banks out, or
 with no free entry left in the banks in service, every record is taken in the
@@ -332,13 +338,17 @@ take.
 Counter upsets
 ^^^^^^^^^^^^^^
 
-The 16 usage counters and the shared count are SECDED-coded registers (upset
-source 11), and all 17 codewords are decoded in every cycle. A single error is
-corrected in the cycle it appears, written back corrected at the end of that
-cycle and counted once in CORRECTED[11]. An uncorrectable codeword is counted
-once in UNCORRECTABLE[11], in the cycle in which it first reads uncorrectable,
-which is the cycle in which the upset lands. Its data bits are used as they are
-stored until the register is next written.
+Each of the 16 usage counters and the shared count is held in two
+SECDED codewords with the same value (upset source 11), in both builds, and
+all 34 codewords are decoded in every cycle. A single error is corrected in
+the cycle it appears, written back corrected at the end of that cycle and
+counted once in CORRECTED[11]. An uncorrectable codeword is counted once in
+UNCORRECTABLE[11], in the cycle in which it first reads uncorrectable, which is
+the cycle in which the upset lands. In that cycle the counter takes the value
+of its other codeword, and the uncorrectable codeword is rewritten from the
+other at the end of the cycle. When both codewords of one counter are
+uncorrectable at once, the data bits of the first are used as they are stored
+until the counter is next written.
 
 The head, tail and free count of each bank are coded registers of the same
 source. Every state codeword is counted on its own, so codewords found in the
@@ -346,7 +356,7 @@ same cycle add their number to the counter. For example, double errors found in
 the free-list registers of three banks in one cycle add three to
 UNCORRECTABLE[11].
 
-When any of the 17 codewords is first read uncorrectable in cycle e, admission
+When any of the 34 codewords is first read uncorrectable in cycle e, admission
 recounts the shared count from the usage counters. It reads one usage counter
 per cycle, column 0 in cycle e+1 to column 15 in cycle e+16, merges every
 admission, usage return and audit reload of those cycles exactly (a change to
@@ -357,7 +367,7 @@ e+16. A codeword first read uncorrectable during a recount starts it again
 from column 0. From the end of a recount until a codeword is next read
 uncorrectable, the shared count equals that sum in every cycle.
 
-The shared count is not trusted from the cycle in which any of the 17
+The shared count is not trusted from the cycle in which any of the 34
 codewords is first read uncorrectable up to the last cycle of the recount that
 follows, which is 17 cycles when no other upset meets it. A record decided in
 one of these cycles (a take in cycle t is decided in cycle t+2) is refused
@@ -367,16 +377,15 @@ because of it, and is otherwise unchanged, so an upset of the shared count
 itself can only refuse records above the reserve for the length of the
 recount.
 
-A usage counter is not recounted. A column whose usage codeword was
-uncorrectable is decided with its stored data bits, and the recount makes the
-shared count agree with them, so records above the reserve are refused during
-that recount as well. After the recount the shared count includes the wrong
-usage, so it can close the pool for every column when the stored value is too
-high, or admit beyond the pool when it is too low. The accounting audit
-reloads that column at the end of its next trusted pass (see Usage reload),
-and the reload moves the shared count by the same difference. In the lite
-build the column and the shared count keep the error until reset. A usage
-return larger than the stored usage leaves it at zero.
+A double error in one codeword of a usage counter therefore leaves the usage
+of its column unchanged, and the recount that follows finds the same shared
+count. A usage counter is not recounted. Only a double error in both
+codewords of one counter at once loses its value. The column is then decided
+with the stored data bits, the recount makes the shared count agree with them,
+and the accounting audit reloads the column at the end of its next trusted
+pass (see Usage reload). In the lite build the column and the shared count
+then keep the error until reset. A usage return larger than the stored usage
+leaves it at zero.
 
 Usage return
 ~~~~~~~~~~~~
@@ -709,8 +718,9 @@ scrubbed slot codeword uncorrectable, in use    not rewritten, UNCORRECTABLE[8],
 scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as zero, UNCORRECTABLE[8], no quarantine
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
 uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11]
-uncorrectable shared count                      records at or above the reserve refused until the recount ends 16 cycles later, UNCORRECTABLE[11]
-uncorrectable usage counter                     column decided with the stored value until the audit reloads it, records at or above the reserve refused until the recount ends, UNCORRECTABLE[11]
+uncorrectable shared count word                 value taken from the other word, records at or above the reserve refused until the recount ends 16 cycles later, UNCORRECTABLE[11]
+uncorrectable usage counter word                value taken from the other word, records at or above the reserve refused until the recount ends, UNCORRECTABLE[11]
+both words of one usage counter uncorrectable   column decided with the stored value until the audit reloads it
 no free entry in any bank in service            not stored, REFUSED[c], drop bit
 quarantined bank in the default build           rebuilt once every crossing open at the quarantine is released
 uncorrectable column counts at release          usage of that slot is not returned
@@ -964,11 +974,13 @@ Usage reload
 ^^^^^^^^^^^^
 
 In a trusted pass, a column whose usage counter differs from its sum is
-reloaded with the sum. The reload is applied in one cycle together with any
-admission and usage return of that column in the same cycle, so no update is
-lost. The shared count is changed in the same cycle by the difference between
-the new and the old usage above the reserve of 64, so it stays equal to the sum
-over columns of usage above the reserve. A column that matches is not written,
+reloaded with the sum. A reload that the audit issues in cycle r is written
+into the usage counter at the end of cycle r+1, together with every admission
+and usage return of that column in cycles r and r+1, so no update is lost.
+Decisions see the reloaded usage from cycle r+2 on. The shared count is
+changed in cycle r+1 by the difference between the new and the old usage above
+the reserve of 64, so it stays equal to the sum over columns of usage above
+the reserve. A column that matches is not written,
 and an untrusted pass changes nothing. When nothing has been lost, no reload
 takes place. The audit does not check the shared count itself, which is
 recounted by admission after an upset as described under Counter upsets.
@@ -1045,11 +1057,11 @@ but has no effect. Single errors are corrected only on the way out and in
 read-modify-writes. A quarantined bank stays out of service until the next
 reset, and the pool capacity stays 1,024 lower for it. Usage that a release
 could not return because of an uncorrectable column-count codeword is not
-restored before reset either, and neither is a usage counter whose codeword
-was uncorrectable. The recount of the shared count after a counter upset is
-part of admission and works as in the default build, so an uncorrectable
-shared count refuses records above the reserve for the same 17 cycles and is
-then exact again. With TRIPLICATE set to 0
+restored before reset either, and neither is a usage counter whose two
+codewords were uncorrectable at once. The recount of the shared count after a
+counter upset is part of admission and works as in the default build, so an
+uncorrectable shared count refuses records above the reserve for the same 17
+cycles and is then exact again. With TRIPLICATE set to 0
 every triplicated register is a single copy and POINTER_DISAGREEMENTS stays
 zero.
 
@@ -1132,10 +1144,12 @@ u_matcher.u_run_ram.memory[run]                       {check (7), length (9), tr
 u_matcher.u_trigger_queue.g_entry[i].u_entry.stored   {check (6), tag (8), crossing (9)}
 u_matcher.u_trigger_queue.g_entry[i].u_binding        copy[0..2] of {window_less_one (2), first_run (7)}
 u_admission.u_usage.g_usage[c].u_usage.stored         {check (6), usage of column c (13)}
+u_admission.u_usage.g_usage[c].u_twin.stored          {check (6), usage of column c (13)}, second word
 g_bank[b].u_bank.u_free_list.u_free_head.stored       {check (5), free-list head entry (10)}
 g_bank[b].u_bank.u_free_list.u_free_tail.stored       {check (5), free-list tail entry (10)}
 g_bank[b].u_bank.u_free_list.u_free_count.stored      {check (5), free count of bank b (11)}
 u_admission.u_usage.u_shared.stored                   {check (6), shared count (13)}
+u_admission.u_usage.u_shared_twin.stored              {check (6), shared count (13)}, second word
 u_timebase.u_write_ptr.copy[i]                        write pointer copy i
 u_timebase.u_trigger_ptr.copy[i]                      trigger pointer copy i
 u_timebase.u_expiry_ptr.copy[i]                       expiry pointer copy i

@@ -72,6 +72,7 @@ module khb_admission
   logic reserve;
   logic placeable;
   logic [NUM_COLUMNS-1:0] entry_needless;
+  logic [NUM_COLUMNS-1:0] returning;
   column_record_t offered;
 
   always_comb begin
@@ -104,13 +105,15 @@ module khb_admission
   assign write_offset = crossing_offset(write_pointer, expiry_pointer);
   assign offered_open = trigger_offset < stamp_offset && stamp_offset <= write_offset;
 
-  // A record waits for a prefetched entry only while some bank in service has a free one.
+  // A record waits for a prefetched entry only while some bank in service has a free one or
+  // a list on its way from a started release. Counting those lists keeps a record whose usage
+  // return is already visible to its decision from being taken before the splice and refused.
   // Late records, records that no bank can place and records of a column that the previous
-  // cycle's counts refuse go through to be counted. The last still reserve an entry when one
-  // is there, so a usage return before their decision admits them as before.
-  assign any_free = |(bank_in_service & bank_has_free);
+  // cycle's counts refuse, with no usage return of the column on the way to their decision,
+  // go through to be counted. The last still reserve an entry when one is there.
+  assign any_free = |(bank_in_service & (bank_has_free | usage_bus.splice_coming));
   assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
-  assign placeable = offered_open && !entry_needless[offered.column];
+  assign placeable = offered_open && !(entry_needless[offered.column] && !returning[offered.column]);
   assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !placeable);
   assign take = record_bus.valid && record_bus.ready;
   assign reserve = take && offered_open && reservation_valid;
@@ -260,9 +263,20 @@ module khb_admission
   logic [RELEASE_GROUP_W-1:0] release_group;
   logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] release_amount;
 
-  assign release_valid  = usage_bus.release_valid;
-  assign release_group  = usage_bus.release_group;
-  assign release_amount = usage_bus.release_amount;
+  // Release sends each usage return a cycle ahead of its use, and this register keeps the
+  // release signals off the shared-count path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+    end else begin
+      release_valid <= usage_bus.release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_group  <= usage_bus.release_group;
+    release_amount <= usage_bus.release_amount;
+  end
 
   khb_admission_usage u_usage (
       .clk(clk),
@@ -313,6 +327,33 @@ module khb_admission
       end
     end
   end
+
+  // A usage return that lands between the counts of entry_needless and the decision of a take
+  // in this cycle can admit the record, so such a record waits for an entry like any other.
+  logic [NUM_COLUMNS-1:0] returning_now;
+  logic [NUM_COLUMNS-1:0] returning_next;
+  logic [NUM_COLUMNS-1:0] returning_before;
+
+  always_comb begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      returning_now[column] = release_valid &&
+          int'(release_group) == column / RELEASE_GROUP &&
+          release_amount[column%RELEASE_GROUP] != '0;
+      returning_next[column] = usage_bus.release_valid &&
+          int'(usage_bus.release_group) == column / RELEASE_GROUP &&
+          usage_bus.release_amount[column%RELEASE_GROUP] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      returning_before <= '0;
+    end else begin
+      returning_before <= returning_now;
+    end
+  end
+
+  assign returning = returning_before | returning_now | returning_next;
 
   // slot update for the write stage
   slot_select_t   decide_select;

@@ -20,18 +20,33 @@ module khb_admission_usage
 
   localparam int DROP_SUM_W = SLOT_COUNT_W + $clog2(RELEASE_GROUP);
   localparam int NUM_COUNTERS = NUM_COLUMNS + 1;
+  localparam int NUM_WORDS = 2 * NUM_COUNTERS;
 
   function automatic logic [USAGE_W-1:0] above_reserve(input logic [USAGE_W-1:0] value);
     return (value > USAGE_W'(RESERVE)) ? value - USAGE_W'(RESERVE) : '0;
   endfunction
 
-  // reloaded column
-  logic [NUM_COLUMNS-1:0] reload_hit;
+  // per-column release amounts
+  logic [NUM_COLUMNS-1:0][SLOT_COUNT_W-1:0] amount;
+
+  always_comb begin
+    for (int group = 0; group < RELEASE_GROUPS; group++) begin
+      for (int member = 0; member < RELEASE_GROUP; member++) begin
+        amount[group*RELEASE_GROUP+member] =
+            (release_valid && release_group == RELEASE_GROUP_W'(group)) ?
+            release_amount[member] : '0;
+      end
+    end
+  end
+
+  // audit reload, one cycle late
   logic [NUM_COLUMNS-1:0] admitted_last;
-  logic [USAGE_W-1:0] reload_base;
-  logic [USAGE_W-1:0] reload_old;
-  logic [USAGE_W-1:0] shared_base;
-  logic [NUM_COLUMNS-1:0][USAGE_W-1:0] base;
+  logic [USAGE_W-1:0] reload_start;
+  logic [USAGE_W-1:0] reload_released;
+  logic [USAGE_W-1:0] reload_advanced;
+  logic reload_due;
+  logic [COLUMN_W-1:0] reload_due_column;
+  logic [USAGE_W-1:0] reload_due_value;
 
   // The audit value lacks the admission decided in the previous cycle, which it sees only
   // from the write stage, so that admission is added back here.
@@ -43,10 +58,38 @@ module khb_admission_usage
     end
   end
 
-  assign reload_hit = reload_valid ? NUM_COLUMNS'(1) << reload_column : '0;
-  assign reload_base = admitted_last[reload_column] ? reload_value + 1'b1 : reload_value;
-  assign reload_old = usage[reload_column];
-  assign shared_base = reload_valid ? shared + above_reserve(
+  // The reload is registered to keep the audit bus off the shared-count path. The value
+  // carries the return and the admission of the cycle between, as the counter would.
+  assign reload_start = admitted_last[reload_column] ? reload_value + 1'b1 : reload_value;
+  assign reload_released = (reload_start > USAGE_W'(amount[reload_column])) ?
+      reload_start - USAGE_W'(amount[reload_column]) : '0;
+  assign reload_advanced = (increment && increment_hit[reload_column]) ?
+      reload_released + 1'b1 : reload_released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reload_due <= 1'b0;
+    end else begin
+      reload_due <= reload_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reload_due_column <= reload_column;
+    reload_due_value  <= reload_advanced;
+  end
+
+  // reloaded column
+  logic [NUM_COLUMNS-1:0] reload_hit;
+  logic [USAGE_W-1:0] reload_base;
+  logic [USAGE_W-1:0] reload_old;
+  logic [USAGE_W-1:0] shared_base;
+  logic [NUM_COLUMNS-1:0][USAGE_W-1:0] base;
+
+  assign reload_hit = reload_due ? NUM_COLUMNS'(1) << reload_due_column : '0;
+  assign reload_base = reload_due_value;
+  assign reload_old = usage[reload_due_column];
+  assign shared_base = reload_due ? shared + above_reserve(
       reload_base
   ) - above_reserve(
       reload_old
@@ -58,23 +101,11 @@ module khb_admission_usage
     end
   end
 
-  // per-column release amounts
-  logic [NUM_COLUMNS-1:0][SLOT_COUNT_W-1:0] amount;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] released;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] released_plus;
   logic [NUM_COLUMNS-1:0] released_above;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_next;
   logic [NUM_COLUMNS-1:0] usage_load;
-
-  always_comb begin
-    for (int group = 0; group < RELEASE_GROUPS; group++) begin
-      for (int member = 0; member < RELEASE_GROUP; member++) begin
-        amount[group*RELEASE_GROUP+member] =
-            (release_valid && release_group == RELEASE_GROUP_W'(group)) ?
-            release_amount[member] : '0;
-      end
-    end
-  end
 
   // release and admission of one column merge in the same cycle
   always_comb begin
@@ -120,11 +151,22 @@ module khb_admission_usage
   assign shared_less_plus = shared_less + 1'b1;
   assign shared_next = shared_bump ? shared_less_plus : shared_less;
 
-  // coded counters
-  logic [NUM_COUNTERS-1:0] counter_corrected;
-  logic [NUM_COUNTERS-1:0] counter_uncorrectable;
-  logic [NUM_COUNTERS-1:0] counter_uncorrectable_seen;
-  logic [NUM_COUNTERS-1:0] counter_uncorrectable_first;
+  // coded counters, two words each
+  logic [NUM_WORDS-1:0] counter_corrected;
+  logic [NUM_WORDS-1:0] counter_uncorrectable;
+  logic [NUM_WORDS-1:0] counter_uncorrectable_seen;
+  logic [NUM_WORDS-1:0] counter_uncorrectable_first;
+  logic [NUM_COUNTERS-1:0] first_bad;
+  logic [NUM_COUNTERS-1:0] twin_bad;
+  logic [NUM_COUNTERS-1:0] counter_load;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] counter_next;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] first_value;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] twin_value;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] counter_value;
+  logic [NUM_COLUMNS-1:0] usage_lost;
+
+  assign first_bad = counter_uncorrectable[NUM_COUNTERS-1:0];
+  assign twin_bad  = counter_uncorrectable[NUM_WORDS-1:NUM_COUNTERS];
 
   // shared count recount, one column per cycle
   logic recount_start;
@@ -150,7 +192,7 @@ module khb_admission_usage
   // the shared count, so the sum is exact in the cycle it is written.
   always_comb begin
     recounted_change = '0;
-    if (reload_valid && recounted[reload_column]) begin
+    if (reload_due && recounted[reload_due_column]) begin
       recounted_change = above_reserve(reload_base) - above_reserve(reload_old);
     end
     for (int member = 0; member < RELEASE_GROUP; member++) begin
@@ -184,6 +226,26 @@ module khb_admission_usage
   // no pool decisions from the shared count between an upset and the end of its recount
   assign shared_trusted = !recount_active && !recount_start;
 
+  assign counter_load   = {increment || release_valid || reload_due || recount_last, usage_load};
+  assign counter_next   = {recount_last ? recount_next : shared_next, usage_next};
+
+  // A word that reads uncorrectable is replaced by its twin and rewritten from it, so a double
+  // error in one word never reaches a decision or the recount.
+  logic [NUM_COUNTERS-1:0] first_load;
+  logic [NUM_COUNTERS-1:0] twin_load;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] first_next;
+  logic [NUM_COUNTERS-1:0][USAGE_W-1:0] twin_next;
+
+  always_comb begin
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      first_load[counter] = counter_load[counter] || (first_bad[counter] && !twin_bad[counter]);
+      twin_load[counter] = counter_load[counter] || (twin_bad[counter] && !first_bad[counter]);
+      first_next[counter] = counter_load[counter] ? counter_next[counter] : twin_value[counter];
+      twin_next[counter] = counter_load[counter] ? counter_next[counter] : first_value[counter];
+      counter_value[counter] = first_bad[counter] ? twin_value[counter] : first_value[counter];
+    end
+  end
+
   for (genvar column = 0; column < NUM_COLUMNS; column++) begin : g_usage
     khb_coded_reg #(
         .WIDTH(USAGE_W),
@@ -191,11 +253,24 @@ module khb_admission_usage
     ) u_usage (
         .clk(clk),
         .rst_n(rst_n),
-        .load(usage_load[column]),
-        .next(usage_next[column]),
-        .value(usage[column]),
+        .load(first_load[column]),
+        .next(first_next[column]),
+        .value(first_value[column]),
         .corrected(counter_corrected[column]),
         .uncorrectable(counter_uncorrectable[column])
+    );
+
+    khb_coded_reg #(
+        .WIDTH(USAGE_W),
+        .RESET_VALUE('0)
+    ) u_twin (
+        .clk(clk),
+        .rst_n(rst_n),
+        .load(twin_load[column]),
+        .next(twin_next[column]),
+        .value(twin_value[column]),
+        .corrected(counter_corrected[NUM_COUNTERS+column]),
+        .uncorrectable(counter_uncorrectable[NUM_COUNTERS+column])
     );
   end
 
@@ -205,12 +280,29 @@ module khb_admission_usage
   ) u_shared (
       .clk(clk),
       .rst_n(rst_n),
-      .load(increment || release_valid || reload_valid || recount_last),
-      .next(recount_last ? recount_next : shared_next),
-      .value(shared),
+      .load(first_load[NUM_COLUMNS]),
+      .next(first_next[NUM_COLUMNS]),
+      .value(first_value[NUM_COLUMNS]),
       .corrected(counter_corrected[NUM_COLUMNS]),
       .uncorrectable(counter_uncorrectable[NUM_COLUMNS])
   );
+
+  khb_coded_reg #(
+      .WIDTH(USAGE_W),
+      .RESET_VALUE('0)
+  ) u_shared_twin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(twin_load[NUM_COLUMNS]),
+      .next(twin_next[NUM_COLUMNS]),
+      .value(twin_value[NUM_COLUMNS]),
+      .corrected(counter_corrected[NUM_WORDS-1]),
+      .uncorrectable(counter_uncorrectable[NUM_WORDS-1])
+  );
+
+  assign usage = counter_value[NUM_COLUMNS-1:0];
+  assign shared = counter_value[NUM_COLUMNS];
+  assign usage_lost = first_bad[NUM_COLUMNS-1:0] & twin_bad[NUM_COLUMNS-1:0];
 
   // pulse once per uncorrectable word because its bits stay until the next load
   always_ff @(posedge clk) begin

@@ -32,7 +32,7 @@ module khb_admission_checker
     input logic [NUM_BANKS-1:0] append_valid,
     input logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     input logic state_uncorrectable,
-    input logic [NUM_COLUMNS-1:0] usage_uncorrectable_first,
+    input logic [NUM_COLUMNS-1:0] usage_lost,
     input logic shared_trusted,
     input logic recount_active,
     input logic recount_last,
@@ -64,8 +64,8 @@ module khb_admission_checker
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
 
-  // Usage cannot be checked once a usage codeword was lost. The shared count is recounted, so
-  // an upset of its own word leaves every check below in force.
+  // Usage cannot be checked once both words of a usage counter were lost. An upset of one word
+  // is covered by its twin, and the shared count is recounted, so every check stays in force.
   logic state_lost;
   logic state_lost_before;
 
@@ -77,7 +77,7 @@ module khb_admission_checker
     end
   end
 
-  assign state_lost = state_lost_before || usage_uncorrectable_first != '0;
+  assign state_lost = state_lost_before || usage_lost != '0;
 
   // A reload value stands for the column before the admission decided in the previous cycle,
   // so the model adds that admission back.
@@ -97,21 +97,31 @@ module khb_admission_checker
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_model;
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage_model_next;
 
+  function automatic logic [USAGE_W-1:0] advance(input logic [USAGE_W-1:0] start, input int column);
+    logic [SLOT_COUNT_W-1:0] amount;
+    logic [USAGE_W-1:0] value;
+    amount = '0;
+    if (release_valid && int'(release_group) == column / RELEASE_GROUP) begin
+      amount = release_amount[column%RELEASE_GROUP];
+    end
+    value = (start > USAGE_W'(amount)) ? start - USAGE_W'(amount) : '0;
+    if (admit && int'(decide_column) == column) begin
+      value = value + 1'b1;
+    end
+    return value;
+  endfunction
+
+  // A reload lands one cycle after the audit sends it, with the updates of that cycle.
+  logic reload_landing;
+  logic [COLUMN_W-1:0] reload_landing_column;
+  logic [USAGE_W-1:0] reload_landing_value;
+
   always_comb begin
     for (int column = 0; column < NUM_COLUMNS; column++) begin
-      logic [SLOT_COUNT_W-1:0] amount;
-      logic [USAGE_W-1:0] start;
-      start = usage_model[column];
-      if (reload_valid && int'(reload_column) == column) begin
-        start = reload_value + USAGE_W'(admitted_before && int'(admitted_column) == column);
-      end
-      amount = '0;
-      if (release_valid && int'(release_group) == column / RELEASE_GROUP) begin
-        amount = release_amount[column%RELEASE_GROUP];
-      end
-      usage_model_next[column] = (start > USAGE_W'(amount)) ? start - USAGE_W'(amount) : '0;
-      if (admit && int'(decide_column) == column) begin
-        usage_model_next[column] = usage_model_next[column] + 1'b1;
+      if (reload_landing && int'(reload_landing_column) == column) begin
+        usage_model_next[column] = advance(reload_landing_value, column);
+      end else begin
+        usage_model_next[column] = advance(usage_model[column], column);
       end
     end
   end
@@ -119,9 +129,16 @@ module khb_admission_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       usage_model <= '0;
+      reload_landing <= 1'b0;
     end else begin
       usage_model <= usage_model_next;
+      reload_landing <= reload_valid;
     end
+    reload_landing_column <= reload_column;
+    reload_landing_value <= advance(
+        reload_value + USAGE_W'(admitted_before && admitted_column == reload_column),
+        int'(reload_column)
+    );
   end
 
   int shared_sum;
@@ -303,7 +320,7 @@ bind khb_admission khb_admission_checker u_checker (
     .*,
     .record_valid(record_bus.valid),
     .record_ready(record_bus.ready),
-    .usage_uncorrectable_first(u_usage.counter_uncorrectable_first[NUM_COLUMNS-1:0]),
+    .usage_lost(u_usage.usage_lost),
     .recount_active(u_usage.recount_active),
     .recount_last(u_usage.recount_last),
     .decide_slot(stage2.entry.record.stamp),

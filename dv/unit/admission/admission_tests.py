@@ -99,6 +99,7 @@ class AdmissionBench:
         self.release = None
         self.pending_returns = [0] * NUM_COLUMNS
         self.usage_drive = None
+        self.usage_applied = []
         self.splices = [deque() for _ in range(NUM_BANKS)]
         self.live = [set() for _ in range(NUM_BANKS)]
         self.readbacks = deque()
@@ -164,6 +165,7 @@ class AdmissionBench:
             "release_quarantine",
             "splice_valid",
             "splice_list",
+            "splice_coming",
             "bank_read_valid",
             "bank_read_entry",
         ):
@@ -243,14 +245,16 @@ class AdmissionBench:
         else:
             dut.record_valid.value = 0
 
-        # usage returned
+        # usage returned, driven the cycle before admission applies it
+        for column, amount in self.usage_applied:
+            self.model.give_back(column, amount)
+        self.usage_applied = []
         if self.usage_drive:
             group, amounts = self.usage_drive
             dut.usage_valid.value = 1
             dut.usage_group.value = group
             dut.usage_amount.value = sum(amount << (SLOT_COUNT_W * index) for index, amount in enumerate(amounts))
-            for index, amount in enumerate(amounts):
-                self.model.give_back(group * RELEASE_GROUP + index, amount)
+            self.usage_applied = [(group * RELEASE_GROUP + index, amount) for index, amount in enumerate(amounts)]
             self.usage_drive = None
         else:
             dut.usage_valid.value = 0
@@ -292,6 +296,7 @@ class AdmissionBench:
                 read_entry |= self.bank_reads[bank][0][0] << (ENTRY_W * bank)
         dut.splice_valid.value = splice_valid
         dut.splice_list.value = splice_list
+        dut.splice_coming.value = splice_valid
         dut.bank_read_valid.value = read_valid
         dut.bank_read_entry.value = read_entry
         dut.release_quarantine.value = self.quarantine_request
@@ -322,7 +327,7 @@ class AdmissionBench:
             column, record = offered
             has_free = self.signal("has_free")
             banks_out = NUM_BANKS - bin(in_service).count("1")
-            any_free = bool(in_service & has_free)
+            any_free = bool(in_service & (has_free | splice_valid))
             if self.expect_free and any_free != bool(in_service):
                 raise AdmissionError(f"cycle {self.cycle}: banks {in_service:04b} in service but none has a free entry")
             trusted = self.shared_trusted(self.cycle + DECIDE_DELAY)
@@ -1356,32 +1361,38 @@ async def shared_count_double_error(dut):
         await bench.finish()
         return bench.model.refused[hot] - refused_before
 
-    shared_handle = usage_block.u_shared.stored
-    true_shared = counter_value(shared_handle)
-    if true_shared >> 10:
-        raise AdmissionError(f"shared count {true_shared} already has bit 10 or 11 set")
-    refused = await upset_in_traffic(shared_handle, (10, 11), None)
-    dut._log.info(f"shared count upset: {refused} records of the hot column refused during the recount")
-    if not refused or bench.model.refused[quiet]:
-        raise AdmissionError(f"{refused} hot and {bench.model.refused[quiet]} quiet refusals around the upset")
-    if int(usage_block.shared.value) != bench.model.shared():
-        raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}")
+    # a double error in either word of the shared count: the recount refuses the hot column
+    for name in ("u_shared", "u_shared_twin"):
+        shared_handle = getattr(usage_block, name).stored
+        true_shared = counter_value(shared_handle)
+        if true_shared >> 10:
+            raise AdmissionError(f"shared count {true_shared} already has bit 10 or 11 set")
+        refused = await upset_in_traffic(shared_handle, (10, 11), None)
+        dut._log.info(f"{name} upset: {refused} records of the hot column refused during the recount")
+        if not refused or bench.model.refused[quiet]:
+            raise AdmissionError(f"{refused} hot and {bench.model.refused[quiet]} quiet refusals around the upset")
+        if int(usage_block.shared.value) != bench.model.shared():
+            raise AdmissionError(
+                f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}"
+            )
 
-    # a usage counter upset: the column keeps its stored bits and the shared count follows them
-    usage_handle = usage_block.g_usage[hot].u_usage.stored
-    stored = counter_value(usage_handle)
-    if stored & 0b11 << 9:
-        raise AdmissionError(f"usage {stored} already has bit 9 or 10 set")
-
-    def raise_usage():
-        bench.model.usage[hot] ^= 0b11 << 9
-
-    refused = await upset_in_traffic(usage_handle, (9, 10), raise_usage)
-    dut._log.info(f"usage counter upset: {refused} records of the hot column refused, usage {bench.model.usage[hot]}")
-    if int(usage_block.shared.value) != bench.model.shared():
-        raise AdmissionError(f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}")
-    if bench.state_uncorrectable != 2:
-        raise AdmissionError(f"{bench.state_uncorrectable} uncorrectable counter words counted, expected 2")
+    # a double error in either word of a usage counter: the other word keeps the column's usage
+    counter = usage_block.g_usage[hot]
+    for name in ("u_usage", "u_twin"):
+        usage_handle = getattr(counter, name).stored
+        if counter_value(usage_handle) & 0b11 << 9:
+            raise AdmissionError(f"usage {counter_value(usage_handle)} already has bit 9 or 10 set")
+        refused = await upset_in_traffic(usage_handle, (9, 10), None)
+        dut._log.info(f"{name} upset of column {hot}: {refused} records refused, usage {bench.model.usage[hot]}")
+        words = [counter_value(getattr(counter, word).stored) for word in ("u_usage", "u_twin")]
+        if words != [bench.model.usage[hot]] * 2:
+            raise AdmissionError(f"usage words {words} after the upset, model {bench.model.usage[hot]}")
+        if int(usage_block.shared.value) != bench.model.shared():
+            raise AdmissionError(
+                f"shared count {int(usage_block.shared.value)} after the recount, model {bench.model.shared()}"
+            )
+    if bench.state_uncorrectable != 4:
+        raise AdmissionError(f"{bench.state_uncorrectable} uncorrectable counter words counted, expected 4")
 
     # returns still merge with the recount result
     await bench.idle(210 * PHASES)
