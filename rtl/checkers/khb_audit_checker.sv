@@ -76,7 +76,7 @@ module khb_audit_checker
   // Reloads are expected only after a slot's column counts were lost. Upsets in the usage
   // counters themselves are not seen here, so a case that deposits one sets this plusarg.
   logic counts_lost_seen;
-  bit usage_upsets;
+  bit   usage_upsets;
 
   initial usage_upsets = $test$plusargs("khb_usage_upsets");
 
