@@ -17,3 +17,5 @@ rtl/checkers/khb_entry_checker.sv
 rtl/checkers/khb_entry_checkers.sv
 rtl/checkers/khb_tmr_checker.sv
 rtl/checkers/khb_queue_order_checker.sv
+rtl/checkers/khb_reader_copy_checker.sv
+rtl/checkers/khb_header_bound_checker.sv
