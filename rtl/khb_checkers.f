@@ -19,3 +19,4 @@ rtl/checkers/khb_tmr_checker.sv
 rtl/checkers/khb_queue_order_checker.sv
 rtl/checkers/khb_reader_copy_checker.sv
 rtl/checkers/khb_header_bound_checker.sv
+rtl/checkers/khb_builder_send_checker.sv
