@@ -278,9 +278,31 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - abc bmc3
      - bounded, depth 81
      - 274 s
+   * - ``reader_copy``
+     - The crossing reader copies a listed record into the event buffer
+       once, inside the range of its run descriptor, or flags its column,
+       and a walk reads no entry past the list count or off the links.
+     - smtbmc boolector
+     - proved, k-induction of length 4
+     - 10 s
+   * - ``builder_send``
+     - Every event whose window covers a run reads each record of that run
+       once and hands it to the output as it is stored.
+     - smtbmc boolector
+     - proved, k-induction of length 4
+     - 7 s
+   * - ``header_bound``
+     - A closed queue head in front of an idle event builder has its header
+       on ``out_data`` after at most 6 cycles with an event credit.
+     - smtbmc boolector
+     - proved, k-induction of length 4
+     - 4 s
 
 The run times were measured with ``make formal`` on a shared machine under
 load, one task at a time. The whole target took 7 minutes 43 seconds.
+The three matcher tasks were timed later with the same runner
+(``dv/formal/run.py``, which ``make formal`` calls), two tasks at a time, on a
+shared machine with a layout run in progress.
 
 Pointer copies
 ~~~~~~~~~~~~~~
@@ -330,6 +352,94 @@ finds the queue below 32 entries, and a pop takes a valid head. The queue
 checker asserts both in simulation. The event builder pops the queue head and
 sends one event per pop, so events leave in trigger order. The builder itself
 is not part of the proof.
+
+Matcher records and header bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three proofs cover the path of a record from a bank list to the output and the
+time a header waits. Each runs on one unit of the matcher with the other units
+replaced by free inputs, so the run table, the trigger skid buffer and the
+event buffer RAM are in none of them. Each harness also asserts invariants of
+the unit's own state (pipeline, counters and fifo pointers) that make the
+properties inductive, and these are proved with them.
+
+``reader_copy`` runs on ``khb_crossing_reader``. The index and bank read data
+are free inputs, and no bank model is used. The index answers two cycles after
+a granted slot read, and every bank read is answered two cycles later with a
+free record, free error flags and a free link word. The copy pointer of the run
+table is replaced by a counter of finished runs. A free input picks one run when
+its slot is fetched, and further free inputs latched with it pick a bank, a
+place in that bank's list and the column of the record at that place. The
+followed record is the bank's response to the read at that place of the walk.
+The harness asserts the following:
+
+- No walk of the followed run reads a bank more often than the list count in
+  its slot, and every read goes to the list head or to the next entry named by
+  the previous link word of that bank in the same run.
+- A followed record that is written reaches the event buffer in its response
+  cycle, at the buffer head, with the record, column and error flag that the
+  bank returned.
+- A followed record that is neither written nor read with an uncorrectable
+  link word (the run cap) gives a run-cap pulse in the next cycle.
+- The run's descriptor is written at the index of the run. For a lost crossing
+  it has the lost bit and all 16 truncation bits set. Otherwise the followed
+  record lies between the descriptor's start and start plus length, or the
+  truncation bit of its column is set.
+
+Two assumptions tie the free bank data to the slot. The link word of the
+followed record carries the chosen column. While the slot's column counts decode
+correctly, the run writes no more records of that column than the slot counts,
+counting the followed record until it is written. The index and the banks keep
+this agreement between lists and counts, and this proof does not check it.
+Note that the walk reads no entry twice only while the list itself holds no
+entry twice, which is part of the entry invariant.
+
+``builder_send`` runs on ``khb_event_builder`` with its output fifo. A run
+index, its descriptor, its start in the event buffer, a record index below the
+descriptor's length and the record's buffer word are free constants. Every
+descriptor read of that run returns the descriptor as a valid codeword, the run
+table answers the run's start, and every event buffer read of the record's
+address returns the word as a valid codeword. All other read data are free, and
+the queue head holds until the builder pops it. A free input picks one event at
+its header whose window covers the run. The harness asserts that the event
+reads the record's address exactly once while it asks for the start of that
+run, that the word enters the output fifo in the next cycle without
+overflowing it, and that the word handed to the output is the record word made
+from the stored word. A descriptor length of at most 256 is assumed, because a
+run never holds more.
+
+``header_bound`` runs on ``khb_event_builder`` and ``khb_output``. Its premise
+is a valid queue head whose window has closed, that is trigger pointer minus
+the trigger's crossing at least the window minus one, while the builder waits
+to send a header, so every earlier event has handed all its words to the
+builder's 4-word output fifo. From the first cycle of the premise the harness
+counts the cycles in which ``ready`` is high and the event channel has a
+credit, up to and including the cycle in which the output register takes the
+header. The count never exceeds 6, and the header then on ``out_data`` carries
+the trigger's tag, crossing and window. The service channel and the credit
+returns are free inputs, so a saturated service channel is included. Two
+assumptions are made: the queue head holds until it is popped, and the window
+stays closed while the header waits, because the slot deadline ends every copy
+before the trigger pointer could wrap past the trigger's crossing.
+
+The bound of 6 follows from the pipeline. The fifo holds at most four words
+when the premise starts, so the header needs one take to find a place and
+three more before its own. The arbiter gives the service channel one cycle
+only after seven event words in a row, so one of the six cycles at most is a
+service word. With a credit in every cycle the header is on ``out_data`` seven
+cycles after the window's last crossing reaches the trigger pointer, which is
+within the 48 cycles of the specification when the trigger is already at the
+queue head at that point and no earlier event is still being formed. The time
+from a trigger's acceptance to the queue head (skid buffer, run creation and
+the registered queue head) and waits behind earlier events are not in the
+proof. The event latency measured in simulation covers them.
+
+The harnesses also hold cover statements, which ``make formal`` does not run.
+A separate cover run of each harness reached a written followed record (step
+12), an uncopied one (step 7) and a lost crossing (step 5) in
+``reader_copy``, the end of a followed event (step 6) in ``builder_send``, and
+a header wait of 5 cycles (step 12) in ``header_bound``. A wait of 6 cycles was
+not reached within 30 steps, so the bound of 6 may not be tight.
 
 Entry invariant
 ~~~~~~~~~~~~~~~
@@ -392,9 +502,15 @@ What the proofs leave out
 - The order proof covers the trigger queue, not the event builder or the
   output link. The upset miters cover the timebase and the trigger-queue
   bindings, and not the coded registers or the other copies.
-- Neither the reading of each record once into its event, beyond the walk
-  assertion above, nor a bound on the time from a queued trigger to its
-  header is proved. The event latency is measured in simulation.
+- The matcher proofs cover the crossing reader and the event builder one at a
+  time. The run table is in none of them, so it is not proved that a run stays
+  allocated, and its records stay in the event buffer, until every event that
+  covers it has been sent. Nor is it proved that the buffer tail never passes
+  a live run. Upsets in the descriptor or the buffer word of the followed
+  record are not injected.
+- The header bound starts at a closed queue head in front of an idle builder.
+  The time from acceptance to the queue head and the wait behind earlier
+  events are measured in simulation only.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -419,6 +535,19 @@ unit tests whose units contain the checked module.
    * - ``khb_queue_order_checker``
      - ``khb_trigger_queue``
      - ``pop_of_valid_head``, ``no_push_when_full``, ``head_in_push_order``
+   * - ``khb_reader_copy_checker``
+     - ``khb_crossing_reader``
+     - ``read_within_list``, ``read_follows_links``,
+       ``record_written_as_read``, ``run_spans_its_records``,
+       ``run_flags_uncopied_columns``
+   * - ``khb_builder_send_checker``
+     - ``khb_event_builder``
+     - ``record_read_in_its_run``, ``event_reads_every_record``,
+       ``record_word_handed_once``
+   * - ``khb_header_bound_checker``
+     - ``khb_top``
+     - ``header_within_bound``, ``header_taken_in_order``,
+       ``header_on_output``
 
 The entry checker follows every entry of a bank. An append lists its entry
 and records the link word it writes, and a splice walks those links from the
@@ -431,11 +560,25 @@ trigger and compares the head at each pop, except a head that decoded as
 uncorrectable. Its first two assertions are the assumptions of the formal
 order proof.
 
+The reader and builder checkers follow every run and every event instead of
+one. The reader checker keeps the list counts, the walk position and the
+records written of the two runs in flight, and at the end of a run it asserts
+that the descriptor spans exactly the records written for it and flags every
+column with fewer records written than the slot counts (with capped records in
+place of the counts when the counts decoded as uncorrectable). The builder
+checker decodes the descriptors as the builder looks them up and asserts that
+each run of an event is read record by record from its start, exactly its
+length. The header checker measures every closed head that meets an idle
+builder in the same way as the proof, against the same bound of 6 cycles.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
 Each proof was run once against a planted fault in a scratch copy of the
-tree, and each run failed on the assertion named here.
+tree, and each run failed on the assertion named here. For the three matcher
+proofs the task failed in its induction step, and the step given is that of a
+bounded run of the same copy with the helper invariants turned into cover
+statements, so that the trace reaches a property assertion.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +600,30 @@ tree, and each run failed on the assertion named here.
    * - ``entry_owner``
      - the bank never takes its prefetched entry on an append
      - append of a listed entry, step 51
+   * - ``reader_copy``
+     - a response updates the walk of the issuing run without a check of its
+       run parity
+     - read of the list head or the previous link, step 11
+   * - ``reader_copy``
+     - the descriptor start is the buffer head instead of the start of the
+       run
+     - record inside its descriptor or flagged, step 9
+   * - ``reader_copy``
+     - a column counts as short when more records were copied than the slot
+       counts
+     - record inside its descriptor or flagged, step 7
+   * - ``builder_send``
+     - the record address is the run start plus the record index plus one
+     - one read of the record in the event, step 5
+   * - ``builder_send``
+     - the fifo room check leaves out the record read in the previous cycle
+     - record word into the fifo without overflow, step 7
+   * - ``header_bound``
+     - the service channel wins whenever it is eligible
+     - wait within the bound, step 9
+   * - ``header_bound``
+     - the header word takes the tag of the previous event
+     - header word at its take, step 2
 
 The entry checker was run once in the same way, against a release that hands
 each bank its list with the tail in place of the head.
