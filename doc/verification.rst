@@ -425,11 +425,12 @@ before the trigger pointer could wrap past the trigger's crossing.
 The bound of 6 follows from the pipeline. The fifo holds at most four words
 when the premise starts, so the header needs one take to find a place and
 three more before its own. The arbiter gives the service channel one cycle
-only after seven event words in a row, so one of the six cycles at most is a
-service word. With a credit in every cycle the header is on ``out_data`` seven
-cycles after the window's last crossing reaches the trigger pointer, which is
-within the 48 cycles of the specification when the trigger is already at the
-queue head at that point and no earlier event is still being formed. The time
+only after seven event words in a row, so at most one of the six cycles
+carries a service word. With a credit in every cycle the header is on
+``out_data`` at most six cycles after the window's last crossing reaches the
+trigger pointer, which is within the 48 cycles of the specification when the
+trigger is already at the queue head at that point and no earlier event is
+still being formed. The time
 from a trigger's acceptance to the queue head (skid buffer, run creation and
 the registered queue head) and waits behind earlier events are not in the
 proof. The event latency measured in simulation covers them.
