@@ -629,3 +629,11 @@ statements, so that the trace reaches a property assertion.
 The entry checker was run once in the same way, against a release that hands
 each bank its list with the tail in place of the head.
 ``top_load::all_columns_saturated`` failed on ``splice_frees_its_list``.
+
+The three matcher checkers were run once in the same way, each against one of
+the planted faults above. With the short-column test reversed,
+``dv/unit/matcher::broken_walk`` and ``dv/unit/matcher::slot_deadline`` failed
+on ``run_flags_uncopied_columns``. With the record address one past its place,
+``dv/unit/matcher::windows_one_to_four`` failed on ``record_read_in_its_run``.
+With the service channel winning whenever it is eligible,
+``top_targets::event_latency`` failed on ``header_within_bound``.
