@@ -293,10 +293,10 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - 7 s
    * - ``header_bound``
      - A closed queue head in front of an idle event builder has its header
-       on ``out_data`` after at most 6 cycles with an event credit.
+       on ``out_data`` after at most 5 cycles with an event credit.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 4 s
+     - 2 s
 
 The run times were measured with ``make formal`` on a shared machine under
 load, one task at a time. The whole target took 7 minutes 43 seconds.
@@ -415,20 +415,24 @@ to send a header, so every earlier event has handed all its words to the
 builder's 4-word output fifo. From the first cycle of the premise the harness
 counts the cycles in which ``ready`` is high and the event channel has a
 credit, up to and including the cycle in which the output register takes the
-header. The count never exceeds 6, and the header then on ``out_data`` carries
+header. The count never exceeds 5, and the header then on ``out_data`` carries
 the trigger's tag, crossing and window. The service channel and the credit
 returns are free inputs, so a saturated service channel is included. Two
 assumptions are made: the queue head holds until it is popped, and the window
 stays closed while the header waits, because the slot deadline ends every copy
 before the trigger pointer could wrap past the trigger's crossing.
 
-The bound of 6 follows from the pipeline. The fifo holds at most four words
-when the premise starts, so the header needs one take to find a place and
-three more before its own. The arbiter gives the service channel one cycle
-only after seven event words in a row, so at most one of the six cycles
-carries a service word. With a credit in every cycle the header is on
-``out_data`` at most six cycles after the window's last crossing reaches the
-trigger pointer, which is within the 48 cycles of the specification when the
+The bound of 5 follows from the pipeline. The fifo holds at most four words
+when the premise starts. A full fifo needs one take to give the header a
+place and three more before the header's own, five event words in all. The
+builder cannot refill a full fifo in two cycles in a row, so a full fifo means
+that the event channel has won at most one cycle in a row, and the arbiter,
+which gives the service channel a cycle only after seven event words in a
+row, gives it none of these five. With three words or fewer the header enters
+the fifo at once and needs at most four takes, and at most one service word
+comes between them. The harness proves the invariant on the full fifo with the
+bound. With a credit in every cycle the header is on ``out_data`` at most five
+cycles after the window's last crossing reaches the trigger pointer, which is within the 48 cycles of the specification when the
 trigger is already at the queue head at that point and no earlier event is
 still being formed. The time
 from a trigger's acceptance to the queue head (skid buffer, run creation and
@@ -439,8 +443,8 @@ The harnesses also hold cover statements, which ``make formal`` does not run.
 A separate cover run of each harness reached a written followed record (step
 12), an uncopied one (step 7) and a lost crossing (step 5) in
 ``reader_copy``, the end of a followed event (step 6) in ``builder_send``, and
-a header wait of 5 cycles (step 12) in ``header_bound``. A wait of 6 cycles was
-not reached within 30 steps, so the bound of 6 may not be tight.
+a header wait of 5 cycles (step 12) in ``header_bound``, so the bound is
+reached.
 
 Entry invariant
 ~~~~~~~~~~~~~~~
@@ -570,7 +574,7 @@ place of the counts when the counts decoded as uncorrectable). The builder
 checker decodes the descriptors as the builder looks them up and asserts that
 each run of an event is read record by record from its start, exactly its
 length. The header checker measures every closed head that meets an idle
-builder in the same way as the proof, against the same bound of 6 cycles.
+builder in the same way as the proof, against the same bound of 5 cycles.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -621,7 +625,7 @@ statements, so that the trace reaches a property assertion.
      - record word into the fifo without overflow, step 7
    * - ``header_bound``
      - the service channel wins whenever it is eligible
-     - wait within the bound, step 9
+     - wait within the bound, step 8
    * - ``header_bound``
      - the header word takes the tag of the previous event
      - header word at its take, step 2

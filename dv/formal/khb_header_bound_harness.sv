@@ -34,8 +34,9 @@ module khb_header_bound_harness
 );
 
   // The header waits for one free place in the four-word output fifo and then for the three
-  // words ahead of it, and the service channel takes at most one of these cycles.
-  localparam int HEADER_BOUND = 6;
+  // words ahead of it. A full fifo means that the event channel has won at most one cycle in a
+  // row, so the service channel takes one of these cycles only when the fifo was not full.
+  localparam int HEADER_BOUND = 5;
   localparam int WAIT_W = 4;
 
   khb_stream_if event_bus ();
@@ -284,6 +285,9 @@ module khb_header_bound_harness
       assert (2'(u_builder.u_word_fifo.write_index - u_builder.u_word_fifo.read_index) ==
               u_builder.fifo_count[1:0]);
       assert (u_output.event_credit <= OUTPUT_CREDIT_W'(OUTPUT_CREDITS));
+      if (u_builder.fifo_count == 3'd4) begin
+        assert (u_output.event_run <= 3'd1);
+      end
       assert (u_builder.state == '0 || u_builder.state == 2'd1 || u_builder.state == 2'd2);
       if (u_builder.state != 2'd2) begin
         assert (!u_builder.record_pending);

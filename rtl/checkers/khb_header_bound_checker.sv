@@ -25,7 +25,7 @@ module khb_header_bound_checker
 
   // Cycles with event credit from a closed head in front of an idle builder until its
   // header is taken by the output register.
-  localparam int HEADER_BOUND = 6;
+  localparam int HEADER_BOUND = 5;
   localparam int WAIT_W = 4;
 
   // A clock edge can come at time zero, before reset has been applied, so the checks wait
