@@ -284,19 +284,19 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        and a walk reads no entry past the list count or off the links.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 10 s
+     - 6 s
    * - ``builder_send``
      - Every event whose window covers a run reads each record of that run
        once and hands it to the output as it is stored.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 7 s
+     - 4 s
    * - ``header_bound``
      - A closed queue head in front of an idle event builder has its header
        on ``out_data`` after at most 5 cycles with an event credit.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 2 s
+     - 3 s
 
 The run times were measured with ``make formal`` on a shared machine under
 load, one task at a time. The whole target took 7 minutes 43 seconds.
