@@ -40,6 +40,7 @@ check -assert
 ../../rtl/bank/khb_bank_free_list.sv
 ../../rtl/bank/khb_bank_scrub.sv
 ../../rtl/bank/khb_bank.sv
+../../rtl/scrubber/khb_scrub_walker.sv
 ../../rtl/release/khb_release.sv
 ../../rtl/matcher/khb_crossing_reader.sv
 khb_proof_harness.sv
@@ -68,6 +69,7 @@ khb_crossing_index.sv
 khb_bank_free_list.sv
 khb_bank_scrub.sv
 khb_bank.sv
+khb_scrub_walker.sv
 khb_release.sv
 khb_crossing_reader.sv
 khb_proof_harness.sv

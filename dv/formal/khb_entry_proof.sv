@@ -1,13 +1,15 @@
 module khb_entry_proof
   import khb_pkg::*;
 #(
+    parameter bit SCRUB = 1'b0,
+    parameter bit DIRECTED = 1'b0,
     localparam int RUN_POINTER_W = RUN_INDEX_W + 1,
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int RUN_SLOTS = 4,
-    localparam int RUN_SLOT_W = $clog2(RUN_SLOTS)
+    localparam int RUN_SLOT_W = $clog2(RUN_SLOTS),
+    localparam int LINK_CODE_W = LINK_W + secded_check_width(LINK_W)
 ) (
     input logic clk,
-    input logic rst_n,
     input logic record_valid,
     input logic [COLUMN_W-1:0] record_column,
     input logic [CROSSING_W-1:0] record_stamp,
@@ -16,6 +18,9 @@ module khb_entry_proof
     input logic create_valid,
     input logic [CROSSING_W-1:0] create_crossing,
 
+    // link upsets, used with SCRUB only
+    input logic [NUM_BANKS-1:0][LINK_CODE_W-1:0] link_flip,
+
     // entry followed by the ghost, fixed at reset
     input logic [ BANK_W-1:0] tracked_bank_choice,
     input logic [ENTRY_W-1:0] tracked_entry_choice
@@ -23,6 +28,7 @@ module khb_entry_proof
 
   // reset in the first cycle
   logic initialized;
+  logic rst_n;
 
   initial initialized = 1'b0;
 
@@ -30,10 +36,7 @@ module khb_entry_proof
     initialized <= 1'b1;
   end
 
-  // One reset at the start keeps the cycles before ready free of choices.
-  always_comb begin
-    assume (rst_n == initialized);
-  end
+  assign rst_n = initialized;
 
   // Configuration and record contents are fixed to keep the unrolled proof small. Neither
   // steers where an entry goes, and the shortest latency gives the shortest write-to-release
@@ -63,6 +66,8 @@ module khb_entry_proof
 
   // units under proof
   logic ready;
+  logic record_sent;
+  logic run_create;
   logic [PHASE_W-1:0] phase;
   logic [CROSSING_W-1:0] write_ptr;
   logic [CROSSING_W-1:0] trigger_ptr;
@@ -89,11 +94,12 @@ module khb_entry_proof
       .expiry_ptr(expiry_ptr),
       .pointer_disagree(),
       .active_config(active_config),
-      .record_valid(record_valid),
+      .record_valid(record_sent),
       .record_data(record_data),
       .record_ready(),
       .refused(),
       .late(),
+      .walkers_enabled(SCRUB),
       .usage_reload_valid(1'b0),
       .usage_reload_column('0),
       .usage_reload_value('0),
@@ -164,12 +170,27 @@ module khb_entry_proof
   assign write_offset   = crossing_offset(write_ptr, expiry_ptr);
   assign newest_offset  = crossing_offset(newest_crossing, expiry_ptr);
 
-  // records of two columns for the open crossing, once the block is ready
+  // ready one cycle earlier, which pins the start state of the tasks that begin at ready
+  logic ready_previous;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_previous <= 1'b0;
+    end else begin
+      ready_previous <= ready;
+    end
+  end
+
+  // Records and run requests are gated by ready rather than assumed away before it, so that the
+  // state at the rise of ready can be simulated with every input unknown.
+  assign record_sent = record_valid && ready;
+  assign run_create  = create_valid && ready;
+
+  // records of two columns for the open crossing
   // Records come only in the first and the last cycle of a crossing. This keeps the unrolled
   // proof small and still puts a record on each side of the boundary.
   always_comb begin
-    if (rst_n && record_valid) begin
-      assume (ready);
+    if (record_sent) begin
       assume (record_column < COLUMN_W'(2));
       assume (phase == '0 || phase == PHASE_W'(PHASES - 1));
       assume (record_stamp == write_ptr);
@@ -177,8 +198,7 @@ module khb_entry_proof
   end
 
   always_comb begin
-    if (rst_n && create_valid) begin
-      assume (ready);
+    if (run_create) begin
       assume (run_head - copy_run < RUN_POINTER_W'(RUN_SLOTS));
       assume (create_offset >= trigger_offset);
       assume (create_offset <= trigger_offset + CROSSING_W'(WINDOW_MAX - 1));
@@ -193,7 +213,7 @@ module khb_entry_proof
       copy_run <= '0;
       newest_valid <= 1'b0;
     end else begin
-      if (create_valid) begin
+      if (run_create) begin
         run_head <= run_head + 1'b1;
         newest_valid <= 1'b1;
         newest_crossing <= create_crossing;
@@ -210,6 +230,72 @@ module khb_entry_proof
   assign copy_crossing  = run_crossing[copy_run[RUN_SLOT_W-1:0]];
   assign release_ready  = !(copy_pending && copy_crossing == expiry_ptr);
 
+  // single upsets in link words
+  // The task cuts the read word of each link ram. It is rebuilt here from a copy of the ram, with
+  // at most one bit flipped on a read by the link walker, so that the walker finds corrected
+  // words and writes them back.
+  if (SCRUB) begin : g_scrub
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      logic [LINK_CODE_W-1:0] shadow_memory[BANK_DEPTH];
+      logic [LINK_CODE_W-1:0] shadow_read;
+      logic link_scrub_read;
+
+      always_ff @(posedge clk) begin
+        if (u_harness.g_bank[bank].u_bank.link_enable) begin
+          if (u_harness.g_bank[bank].u_bank.link_write) begin
+            shadow_memory[u_harness.g_bank[bank].u_bank.link_address] <=
+                u_harness.g_bank[bank].u_bank.link_write_codeword;
+          end else begin
+            shadow_read <= shadow_memory[u_harness.g_bank[bank].u_bank.link_address];
+          end
+        end
+      end
+
+      assign link_scrub_read = u_harness.g_bank[bank].u_bank.link1_scrub;
+
+      always_comb begin
+        assume ($countones(link_flip[bank]) <= 1);
+        assume (link_flip[bank] == '0 || link_scrub_read);
+        assume (u_harness.g_bank[bank].u_bank.link_read_codeword == (shadow_read ^ link_flip[bank]));
+      end
+
+      // words written by anyone but the walkers since their last scrub read
+      logic data_dirty[BANK_DEPTH];
+      logic link_dirty[BANK_DEPTH];
+      logic data_writeback;
+      logic link_writeback;
+      logic [ENTRY_W-1:0] data_address;
+      logic [ENTRY_W-1:0] link_address;
+
+      assign data_writeback = u_harness.g_bank[bank].u_bank.writeback_data_grant;
+      assign link_writeback = u_harness.g_bank[bank].u_bank.writeback_link_grant;
+      assign data_address = u_harness.g_bank[bank].u_bank.data_write_address;
+      assign link_address = u_harness.g_bank[bank].u_bank.link_write_address;
+
+      always_ff @(posedge clk) begin
+        if (u_harness.g_bank[bank].u_bank.scrub_data_grant) begin
+          data_dirty[u_harness.g_bank[bank].u_bank.scrub_data_entry] <= 1'b0;
+        end
+        if (u_harness.g_bank[bank].u_bank.scrub_link_grant) begin
+          link_dirty[u_harness.g_bank[bank].u_bank.scrub_link_entry] <= 1'b0;
+        end
+        if (u_harness.g_bank[bank].u_bank.data_write && !data_writeback) begin
+          data_dirty[data_address] <= 1'b1;
+        end
+        if (u_harness.g_bank[bank].u_bank.link_write && !link_writeback) begin
+          link_dirty[link_address] <= 1'b1;
+        end
+      end
+
+      always_comb begin
+        if (initialized && rst_n) begin
+          assert (!data_writeback || !data_dirty[data_address]);
+          assert (!link_writeback || !link_dirty[link_address]);
+        end
+      end
+    end
+  end
+
   // operations of the followed bank
   logic [NUM_BANKS-1:0] append_valid;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] append_entry;
@@ -218,6 +304,7 @@ module khb_entry_proof
   logic [NUM_BANKS-1:0] pop_grant;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] pop_entry;
   logic [NUM_BANKS-1:0] splice_grant;
+  list_t [NUM_BANKS-1:0] splice_list;
   logic [NUM_BANKS-1:0] sweeping;
   logic [NUM_BANKS-1:0] read_valid;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] read_entry;
@@ -230,6 +317,7 @@ module khb_entry_proof
     assign pop_grant[bank] = u_harness.g_bank[bank].u_bank.pop_grant;
     assign pop_entry[bank] = u_harness.g_bank[bank].u_bank.pop_entry;
     assign splice_grant[bank] = u_harness.g_bank[bank].u_bank.splice_grant;
+    assign splice_list[bank] = u_harness.g_bank[bank].u_bank.splice_list;
     assign sweeping[bank] = u_harness.bank_bus[bank].sweeping;
     assign read_valid[bank] = u_harness.bank_read_valid[bank];
     assign read_entry[bank] = u_harness.bank_read_entry[bank];
@@ -238,6 +326,7 @@ module khb_entry_proof
   logic tracked_append;
   logic tracked_pop;
   logic tracked_splice;
+  logic tracked_end_spliced;
   logic tracked_read;
   logic [CROSSING_W-1:0] splice_crossing;
   logic [CROSSING_W-1:0] read_crossing;
@@ -256,6 +345,9 @@ module khb_entry_proof
   assign tracked_append = append_valid[tracked_bank] && append_entry[tracked_bank] == tracked_entry;
   assign tracked_pop = pop_grant[tracked_bank] && pop_entry[tracked_bank] == tracked_entry;
   assign tracked_splice = splice_grant[tracked_bank] && listed && owner == splice_crossing;
+  assign tracked_end_spliced = splice_grant[tracked_bank] &&
+      (splice_list[tracked_bank].head == tracked_entry ||
+       splice_list[tracked_bank].tail == tracked_entry);
   assign tracked_read = read_valid[tracked_bank] && read_entry[tracked_bank] == tracked_entry;
 
   always_ff @(posedge clk) begin
@@ -295,6 +387,7 @@ module khb_entry_proof
       assert (!tracked_read || (listed && owner == read_crossing));
       assert (!tracked_read || !walk_seen);
       assert (!walk_end || !walk_expected || walk_seen);
+      assert (!tracked_end_spliced || (listed && owner == splice_crossing));
     end
   end
 
@@ -312,6 +405,20 @@ module khb_entry_proof
   always_comb begin
     if (initialized && rst_n) begin
       cover (tracked_splice && was_read);
+    end
+  end
+
+  // With DIRECTED, records come in every cycle that allows one, a run is made for every closed
+  // crossing, and the first entry of bank 0 is followed. The cover then shows the cycle at which
+  // the first record is released after its read.
+  if (DIRECTED) begin : g_directed
+    always_comb begin
+      assume (record_valid == (phase == '0 || phase == PHASE_W'(PHASES - 1)));
+      assume (record_column == '0);
+      assume (create_valid == (phase == PHASE_W'(1) && run_head - copy_run < RUN_POINTER_W'(RUN_SLOTS)));
+      assume (create_crossing == trigger_ptr);
+      assume (tracked_bank == '0);
+      assume (tracked_entry == '0);
     end
   end
 

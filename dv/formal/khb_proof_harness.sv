@@ -32,6 +32,9 @@ module khb_proof_harness
     input logic [COLUMN_W-1:0] usage_reload_column,
     input logic [USAGE_W-1:0] usage_reload_value,
 
+    // bank walkers of the scrubber
+    input logic walkers_enabled,
+
     // release gate from the matcher
     input logic release_ready,
     input logic [CROSSING_W-1:0] release_crossing,
@@ -82,6 +85,8 @@ module khb_proof_harness
   khb_usage_if usage_bus ();
   khb_audit_if audit_bus ();
   khb_gate_if gate_bus ();
+
+  localparam int SCRUB_INTERVAL_W = $bits(active_config.scrub_interval);
 
   logic index_clearing;
   logic [NUM_BANKS-1:0] bank_sweeping;
@@ -154,7 +159,7 @@ module khb_proof_harness
       .uncorrectable(index_uncorrectable)
   );
 
-  // no scrubber in the harness
+  // no index walker in the harness
   assign scrub_index.read_request = 1'b0;
   assign scrub_index.read_slot = '0;
   assign scrub_index.write_request = 1'b0;
@@ -179,10 +184,46 @@ module khb_proof_harness
     assign bank_quarantined[bank] = bank_bus[bank].quarantined;
     assign bank_free_count[bank] = bank_bus[bank].free_count;
 
-    assign bank_bus[bank].scrub_data_valid = 1'b0;
-    assign bank_bus[bank].scrub_data_entry = '0;
-    assign bank_bus[bank].scrub_link_valid = 1'b0;
-    assign bank_bus[bank].scrub_link_entry = '0;
+    // walkers wired as in the scrubber, without the index walker, audit and rebuild
+    logic data_request;
+    logic [ENTRY_W-1:0] data_entry;
+    logic link_request;
+    logic [ENTRY_W-1:0] link_entry;
+
+    khb_scrub_walker #(
+        .DEPTH(BANK_DEPTH),
+        .INTERVAL_W(SCRUB_INTERVAL_W)
+    ) u_data_walker (
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(ready && walkers_enabled),
+        .interval(active_config.scrub_interval),
+        .start_hold(1'b0),
+        .request(data_request),
+        .grant(data_request && bank_bus[bank].scrub_data_ready),
+        .address(data_entry),
+        .passes()
+    );
+
+    khb_scrub_walker #(
+        .DEPTH(BANK_DEPTH),
+        .INTERVAL_W(SCRUB_INTERVAL_W)
+    ) u_link_walker (
+        .clk(clk),
+        .rst_n(rst_n),
+        .enable(ready && walkers_enabled),
+        .interval(active_config.scrub_interval),
+        .start_hold(1'b0),
+        .request(link_request),
+        .grant(link_request && bank_bus[bank].scrub_link_ready),
+        .address(link_entry),
+        .passes()
+    );
+
+    assign bank_bus[bank].scrub_data_valid = data_request;
+    assign bank_bus[bank].scrub_data_entry = data_entry;
+    assign bank_bus[bank].scrub_link_valid = link_request;
+    assign bank_bus[bank].scrub_link_entry = link_entry;
     assign bank_bus[bank].scrub_rebuild = 1'b0;
     assign bank_bus[bank].scrub_quarantine = 1'b0;
   end

@@ -35,6 +35,8 @@ def describe(options, engine):
         return "unbounded (pdr)"
     if mode == "prove":
         return f"unbounded (k-induction, length {depth})"
+    if mode == "cover":
+        return f"cover within depth {depth}"
     return f"bounded to depth {depth}"
 
 
