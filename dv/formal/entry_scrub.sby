@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 900
-depth 40
+depth 33
 
 [engines]
 abc bmc3

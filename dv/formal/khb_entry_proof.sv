@@ -256,7 +256,8 @@ module khb_entry_proof
       always_comb begin
         assume ($countones(link_flip[bank]) <= 1);
         assume (link_flip[bank] == '0 || link_scrub_read);
-        assume (u_harness.g_bank[bank].u_bank.link_read_codeword == (shadow_read ^ link_flip[bank]));
+        assume (u_harness.g_bank[bank].u_bank.link_read_codeword ==
+                (shadow_read ^ link_flip[bank]));
       end
 
       // words written by anyone but the walkers since their last scrub read
@@ -269,8 +270,8 @@ module khb_entry_proof
 
       assign data_writeback = u_harness.g_bank[bank].u_bank.writeback_data_grant;
       assign link_writeback = u_harness.g_bank[bank].u_bank.writeback_link_grant;
-      assign data_address = u_harness.g_bank[bank].u_bank.data_write_address;
-      assign link_address = u_harness.g_bank[bank].u_bank.link_write_address;
+      assign data_address   = u_harness.g_bank[bank].u_bank.data_write_address;
+      assign link_address   = u_harness.g_bank[bank].u_bank.link_write_address;
 
       always_ff @(posedge clk) begin
         if (u_harness.g_bank[bank].u_bank.scrub_data_grant) begin
@@ -415,7 +416,8 @@ module khb_entry_proof
     always_comb begin
       assume (record_valid == (phase == '0 || phase == PHASE_W'(PHASES - 1)));
       assume (record_column == '0);
-      assume (create_valid == (phase == PHASE_W'(1) && run_head - copy_run < RUN_POINTER_W'(RUN_SLOTS)));
+      assume (create_valid ==
+              (phase == PHASE_W'(1) && run_head - copy_run < RUN_POINTER_W'(RUN_SLOTS)));
       assume (create_crossing == trigger_ptr);
       assume (tracked_bank == '0);
       assume (tracked_entry == '0);
