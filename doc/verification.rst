@@ -237,7 +237,7 @@ as two solver processes. It prints one line per property with its status, the
 depth or induction length, the engine and the run time, and it fails unless
 every task passes. A failed, undecided or erroring task fails the target, and
 so does a task that runs past the time limit in its file (600 seconds, and
-900 seconds for the entry proof). Logs and traces are written to
+900 seconds for the entry proofs). Logs and traces are written to
 ``build/formal``.
 
 Yosys reads each property as an immediate assertion of one expression, with
@@ -273,14 +273,35 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - proved, k-induction of length 1
      - 25 s
    * - ``entry_owner``
-     - Every entry is free, in exactly one crossing list, or being read, and
-       a walk reads every entry of its crossing once.
+     - Every entry is free, in exactly one crossing list, or being read, a
+       walk reads every entry of its crossing once, and a list is spliced
+       once.
      - abc bmc3
-     - bounded, depth 81
-     - 274 s
+     - bounded, depth 81 from reset
+     - 128 s
+   * - ``entry_release``
+     - The same, from the rise of ``ready``.
+     - abc bmc3
+     - bounded, depth 50
+     - 406 s
+   * - ``entry_scrub``
+     - The same, with the bank walkers and link upsets, and a scrub
+       write-back never overwrites a word written after its scrub read.
+     - abc bmc3
+     - bounded, depth 33
+     - 187 s
+   * - ``entry_cycle``
+     - One entry is appended, read and spliced within the depth of
+       ``entry_release``.
+     - smtbmc yices
+     - cover reached at step 48
+     - 91 s
 
-The run times were measured with ``make formal`` on a shared machine under
-load, one task at a time. The whole target took 7 minutes 43 seconds.
+The run times of the first three tasks were measured with ``make formal`` on
+a shared machine under load, one task at a time. The whole target took 7
+minutes 43 seconds when ``entry_owner`` was its only entry task. The entry
+tasks were timed with the runner of ``make formal`` (``dv/formal/run.py``) on
+the entry tasks alone, two at a time, on the same kind of machine.
 
 Pointer copies
 ~~~~~~~~~~~~~~
@@ -334,13 +355,16 @@ is not part of the proof.
 Entry invariant
 ~~~~~~~~~~~~~~~
 
-The entry proof runs on ``khb_proof_harness``, which contains the timebase,
-admission, the crossing index, two banks, release and the crossing reader. The
-wrapper ``khb_entry_proof`` plays the run table of the matcher. A trigger asks
-for a run of one crossing from the trigger pointer to three crossings past it,
-runs are made in crossing order and copied in order, and release of the
-expiry crossing waits while its run is still to be copied, as in the matcher.
-The event buffer is drained at once.
+The entry proofs run on ``khb_proof_harness``, which contains the timebase,
+admission, the crossing index, two banks, release, the crossing reader and the
+data and link walkers of the scrubber. The wrapper ``khb_entry_proof`` drives
+reset in the first cycle and plays the run table of the matcher. A trigger
+asks for a run of one crossing from the trigger pointer to three crossings
+past it, runs are made in crossing order and copied in order, and release of
+the expiry crossing waits while its run is still to be copied, as in the
+matcher. The event buffer is drained at once. Records and run requests reach
+the harness only while ``ready`` is high, and the walkers are enabled by
+``ready`` as in the scrubber.
 
 One entry of one bank is chosen at reset by free inputs. The wrapper follows
 its owner from the bank's operations: an append of the entry lists it under
@@ -351,41 +375,116 @@ it. It asserts the following:
 - an append never takes it while it is listed, and only from the prefetch,
 - a read of the entry is made only while it is listed, by the walk of its own
   crossing,
-- a walk of its crossing reads it exactly once.
+- a walk of its crossing reads it exactly once,
+- a splice whose list has the entry as head or tail is made only while the
+  entry is listed under the crossing being released, so a list is never
+  spliced twice.
 
-The proof is bounded. The unrolled design is cut down as follows to reach
-its depth:
+Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
+``entry_release`` and ``entry_scrub`` start in the cycle at which ``ready``
+rises, and ``entry_scrub`` also turns on the walkers and puts upsets in link
+words. The cover task ``entry_cycle`` starts there too and shows that the
+depth of ``entry_release`` takes in a full write-to-release cycle. The depths
+and run times are in the table above.
 
-- Reset is asserted once, in the first cycle.
+Start at ready
+^^^^^^^^^^^^^^
+
+``ready`` rises 34 cycles after reset, once both banks have run their relink
+sweep and the index has cleared its 32 slots. Until then the wrapper passes
+no record, run request or walker request to the harness, so the state in
+that cycle does not depend on the inputs. ``entry_release``, ``entry_scrub``
+and ``entry_cycle`` start from that state, and each run derives it again. The
+task script simulates the 34 cycles from reset with Yosys ``sim``, every
+input unknown (x), and writes the state reached as the initial state
+(``sim -w``). Clock enables are first turned into multiplexers
+(``dffunmap``), so that an unknown value reaches every register that it could
+change. A register that the simulation leaves unknown, such as the record
+fields held in the admission pipeline or the entry chosen for the ghost,
+starts free. The start state therefore stands for every state that the
+design can reach in that cycle, and the proof from it adds no restriction.
+
+The script then requires that ``ready`` is high in the start state and was
+low one cycle earlier, and it fails otherwise. A change to the RTL that moves
+the rise of ``ready`` therefore fails the tasks instead of starting them from
+another cycle. ``entry_owner`` checks the cycles from reset to 46 cycles
+after ``ready`` rises and ``entry_release`` the 50 cycles from the rise, so
+together they cover the first 84 cycles after reset.
+
+Write-to-release cycle
+^^^^^^^^^^^^^^^^^^^^^^
+
+In ``entry_cycle`` a record comes in every cycle that allows one, a run is
+made for every closed crossing, and the first entry of bank 0 is followed. Its
+cover, a splice of the entry after a read since its append, is reached at
+step 48. The entry is appended at step 9, read by the walk of its crossing at
+step 41 and spliced at step 48. A depth of 50 from the rise of ``ready``
+therefore includes a full write-to-release cycle, and ``entry_cycle`` fails
+if the harness stops reaching one within 49 steps. The reuse of a released
+entry is not reached. A spliced entry joins the tail of its bank's free list
+behind every other free entry, and at two records per crossing it would be
+popped again about 14 crossings later.
+
+Walkers and upsets
+^^^^^^^^^^^^^^^^^^
+
+The walkers of ``entry_scrub`` run at the fastest rate (interval 0, the reset
+value), so the data and link ports of each bank are scrubbed in every idle
+cycle. A walker writes back only a word that decoded as corrected. The data
+words read are free values already (see below), so data scrubs write back. For
+the link words the task cuts the read word of each link RAM, and the wrapper
+rebuilds it from its own copy of the RAM, with at most one bit flipped when
+the link walker reads it. Link scrubs therefore read corrected words and write
+them back, also when another client has written the same word since the
+scrub read it, in which case the bank must drop the write-back. For each bank the
+wrapper marks a word when a client other than the walkers writes it and
+clears the mark at a scrub read of the word. It asserts that a data or link
+write-back never writes a marked word, as ``no_write_back_over_newer_data``
+and ``no_write_back_over_newer_link`` of the bank checker do in simulation.
+The index walker, the accounting audit, quarantine and the rebuild sweep are
+not in the harness.
+
+Cut-downs
+^^^^^^^^^
+
+The unrolled design is cut down as follows to reach its depth:
+
+- Reset is asserted once, in the first cycle. This removes behaviour.
 - The latency is fixed at its minimum of 4 crossings, windows are one
-  crossing, and the other configuration fields keep their reset values.
+  crossing, and the other configuration fields keep their reset values. This
+  removes behaviour.
 - Records come from two columns, for the open crossing, and only in the
   first and the last cycle of a crossing, so at most two per crossing.
+  Admission takes the banks in turn and each bank keeps two entries
+  prefetched, so a crossing list holds one entry at most in each bank. This
+  removes behaviour.
 - The read words of the index column-count and drop-mask memories and of the
   bank data memories are free values in every cycle (Yosys ``cutpoint``).
   This only adds behaviour, so it cannot hide a failure.
+- In ``entry_scrub`` a link word read by the walker carries a free flip of
+  at most one bit. This adds behaviour. Pops and walks read the stored word,
+  and no double upset is injected.
 - Undefined values in the netlist are read as zero (``setundef -zero``)
   instead of as free values. This removes behaviour, so a fault that shows
   only through an undefined value can be missed.
-
-After reset the banks run their relink sweep and the index clears its 32
-slots before ready rises. A first crossing then needs the latency and the
-settle phase to close, and the frame slots of the reader and of release
-before its walk and its splice. Searches with the same harness found no read
-of the followed entry within 73 cycles and no read followed by its release
-within 80 cycles, and neither search finished at the next cycle. The depth of
-81 cycles therefore covers reset, the relink sweep, admission, appends and
-free-list pops, but not a full write-to-release cycle.
+- The tasks that start at the rise of ``ready`` neither add nor remove
+  behaviour after that cycle, except that a register left unknown by the
+  simulation starts free, which adds behaviour.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The entry proof is bounded at 81 cycles, which ends before the release of
-  a crossing that holds a record, so the splice half of the invariant and
-  the walk assertions are not proved. Deeper runs did not finish within the
-  time limit of the target.
-- The entry proof has no scrubber, so scrub write-back, quarantine and the
-  rebuild sweep are not exercised, and no upsets are injected.
+- The entry proofs are bounded. Together they cover 84 cycles from reset,
+  which includes the append, the walk and the release splice of the first
+  records, but not the reuse of a released entry by a later pop and append.
+  The invariant has no induction proof.
+- A crossing list never holds more than one entry in a bank, so a walk past
+  the first entry of a list and the splice of a longer list are not proved.
+- ``entry_scrub`` reaches 33 cycles after ``ready`` rises, which ends
+  before the first walk and release splice, so its write-backs meet appends
+  and pops but no walk, splice or relink sweep.
+- The entry proofs have no index walker, audit, quarantine or rebuild sweep,
+  no upsets in data, index or register words, and no double upsets.
 - The full-size banks, 512 index slots, 500-crossing latency and the
   256-entry event buffer are not proved. The entry and list logic depends on
   these sizes only through widths.
@@ -435,7 +534,8 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 Each proof was run once against a planted fault in a scratch copy of the
-tree, and each run failed on the assertion named here.
+tree, and each run failed on the assertion named here. The step of an entry
+task that starts at ``ready`` counts from the rise of ``ready``.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +557,24 @@ tree, and each run failed on the assertion named here.
    * - ``entry_owner``
      - the bank never takes its prefetched entry on an append
      - append of a listed entry, step 51
+   * - ``entry_release``
+     - the crossing reader walks one entry more than the list count
+     - read of the entry outside the walk of its crossing, step 9
+   * - ``entry_release``
+     - the crossing reader walks only the lists that decoded as
+       uncorrectable
+     - walk of the entry's crossing that ends without reading it, step 40
+   * - ``entry_release``
+     - release keeps its splice request up for the cycle after the grant, so
+       the bank splices the list twice
+     - splice of a list that names the entry while it is not listed, step 48
+   * - ``entry_scrub``
+     - the bank's scrub pipeline misses a write to the scrubbed word in its
+       second stage
+     - data write-back over a newer word, step 19
+   * - ``entry_scrub``
+     - the link scrub pipeline sees only splice writes, not appends
+     - link write-back over a newer word, step 20
 
 The entry checker was run once in the same way, against a release that hands
 each bank its list with the tail in place of the head.

@@ -111,7 +111,7 @@ copies.
 | double errors | every injected double error is flagged | data, link, list, column-count and drop-mask double errors in both builds: every one that reaches an event is flagged in its record word or summary and counted, none is delivered as a clean wrong record | `top_upset_target::double_errors` |
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
 | coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,556 of 1,560 (99.7%), branches 655 of 659 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
-| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (197 s), and the trigger order of the queue (33 s), proved by k-induction of length 1; entry invariant bounded to depth 81 (350 s), which ends before the first release (see known issues) | `make formal` |
+| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (197 s), and the trigger order of the queue (33 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (128 s) and to depth 50 from the rise of `ready` (406 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 33 with the bank walkers and link upsets (187 s) (see known issues) | `make formal` |
 | mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
 | clock | 320 MHz in ASAP7 | before placement: worst setup slack +221.3 ps and hold slack +32.1 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit, from the previous synthesis) | `make synth` |
@@ -227,7 +227,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | item | state |
 | --- | --- |
 | layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
-| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to depth 81, which ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
+| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. Its crossing lists never hold more than one entry per bank, and the task with the bank walkers and link upsets reaches 33 cycles after `ready`, before the first walk or splice. The entry proofs have no index walker, audit, quarantine or rebuild. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve (design review R3-1). The admission checker's `reserve_finds_an_entry` assertion would fail on such a record, and no test builds the case. |
 | usage counter upset | A double error in one usage counter is counted, and the recount makes the shared count follow the stored value. Until the audit reloads the column (until reset in the lite build), a value too high closes the pool for every column and one too low can admit beyond the pool and deny another column its reserve (design review R3-4). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a usage return or a quota change in force at its decision would admit it (R3-15). |
@@ -240,4 +240,4 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
 
 Release 1.0 is not reached yet: layout has not passed for every unit, the entry invariant is proved only to a bounded
-depth short of a release, and R3-1 denies a column its reserve in a corner of a full buffer.
+depth short of the reuse of an entry, and R3-1 denies a column its reserve in a corner of a full buffer.
