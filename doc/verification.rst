@@ -392,8 +392,8 @@ Start at ready
 
 ``ready`` rises 34 cycles after reset, once both banks have run their relink
 sweep and the index has cleared its 32 slots. Until then the wrapper passes
-no record, run request or walker request to the harness, so the state in
-that cycle does not depend on the inputs. ``entry_release``, ``entry_scrub``
+no record, run request or walker request to the harness, so no control state
+in that cycle depends on the inputs. ``entry_release``, ``entry_scrub``
 and ``entry_cycle`` start from that state, and each run derives it again. The
 task script simulates the 34 cycles from reset with Yosys ``sim``, every
 input unknown (x), and writes the state reached as the initial state
@@ -414,11 +414,12 @@ together they cover the first 84 cycles after reset.
 Write-to-release cycle
 ^^^^^^^^^^^^^^^^^^^^^^
 
-In ``entry_cycle`` a record comes in every cycle that allows one, a run is
-made for every closed crossing, and the first entry of bank 0 is followed. Its
-cover, a splice of the entry after a read since its append, is reached at
-step 48. The entry is appended at step 9, read by the walk of its crossing at
-step 41 and spliced at step 48. A depth of 50 from the rise of ``ready``
+In ``entry_cycle`` a record of column 0 comes in every cycle in which the
+harness allows one, a run is made for every closed crossing, and the first
+entry of bank 0 is followed. Its cover, a splice of the entry after a read
+since its append, is reached 48 cycles after ``ready`` rises. The entry is
+appended after 9 cycles, read by the walk of its crossing after 41 and
+spliced after 48. A depth of 50 from the rise of ``ready``
 therefore includes a full write-to-release cycle, and ``entry_cycle`` fails
 if the harness stops reaching one within 49 steps. The reuse of a released
 entry is not reached. A spliced entry joins the tail of its bank's free list
@@ -430,15 +431,15 @@ Walkers and upsets
 
 The walkers of ``entry_scrub`` run at the fastest rate (interval 0, the reset
 value), so the data and link ports of each bank are scrubbed in every idle
-cycle. A walker writes back only a word that decoded as corrected. The data
-words read are free values already (see below), so data scrubs write back. For
-the link words the task cuts the read word of each link RAM, and the wrapper
-rebuilds it from its own copy of the RAM, with at most one bit flipped when
-the link walker reads it. Link scrubs therefore read corrected words and write
-them back, also when another client has written the same word since the
-scrub read it, in which case the bank must drop the write-back. For each bank the
-wrapper marks a word when a client other than the walkers writes it and
-clears the mark at a scrub read of the word. It asserts that a data or link
+cycle. The bank writes back only a scrubbed word that decoded as corrected.
+The data words read are free values already (see below), so data scrubs write
+back. For the link words the task cuts the read word of each link RAM, and
+the wrapper rebuilds it from its own copy of the RAM, with at most one bit
+flipped when the link walker reads it. Link scrubs therefore read corrected
+words and write them back, also when another client has written the same word
+since the scrub read it, in which case the bank must drop the write-back. For
+each bank the wrapper marks a word when a client other than the walkers
+writes it and clears the mark at a scrub read of the word. It asserts that a data or link
 write-back never writes a marked word, as ``no_write_back_over_newer_data``
 and ``no_write_back_over_newer_link`` of the bank checker do in simulation.
 The index walker, the accounting audit, quarantine and the rebuild sweep are

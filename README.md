@@ -227,7 +227,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | item | state |
 | --- | --- |
 | layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
-| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. Its crossing lists never hold more than one entry per bank, and the task with the bank walkers and link upsets reaches 33 cycles after `ready`, before the first walk or splice. The entry proofs have no index walker, audit, quarantine or rebuild. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
+| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. The harness never builds a crossing list of more than one entry in a bank, and the task with the bank walkers and link upsets reaches 33 cycles after `ready`, before the first walk or splice. The entry proofs have no index walker, audit, quarantine or rebuild. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | reserve at a full buffer | With all 4,096 entries held, a record taken between the usage return of a release and the splice of its lists finds no free entry and is refused, although the returned usage puts its column below its reserve (design review R3-1). The admission checker's `reserve_finds_an_entry` assertion would fail on such a record, and no test builds the case. |
 | usage counter upset | A double error in one usage counter is counted, and the recount makes the shared count follow the stored value. Until the audit reloads the column (until reset in the lite build), a value too high closes the pool for every column and one too low can admit beyond the pool and deny another column its reserve (design review R3-4). No test deposits one, and the audit checker's assertion that no reload happens without lost column counts would fail on that reload. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a usage return or a quota change in force at its decision would admit it (R3-15). |
