@@ -380,6 +380,10 @@ it. It asserts the following:
   entry is listed under the crossing being released, so a list is never
   spliced twice.
 
+In simulation, ``khb_entry_checker`` asserts the same of every entry for
+pops, appends, reads and splices. The assertion that a walk reads the entry
+exactly once has no simulation twin.
+
 Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
 ``entry_release`` and ``entry_scrub`` start in the cycle at which ``ready``
 rises, and ``entry_scrub`` also turns on the walkers and puts upsets in link
@@ -521,9 +525,10 @@ unit tests whose units contain the checked module.
      - ``pop_of_valid_head``, ``no_push_when_full``, ``head_in_push_order``
 
 The entry checker follows every entry of a bank. An append lists its entry
-and records the link word it writes, and a splice walks those links from the
-list head and must free exactly the list count of listed entries, ending at
-the list tail. It is bound at the top level only, because the unit testbench
+and records the crossing of its record and the link word it writes. A read
+must be of a listed entry, made by the walk of that crossing, and a splice
+walks the recorded links from the list head and must free exactly the list
+count of listed entries, ending at the list tail. It is bound at the top level only, because the unit testbench
 of the bank splices and reads lists that no append built. The copy checker
 asserts that while at least two copies hold the value the register was
 loaded with, the voted value equals it. The order checker keeps every pushed

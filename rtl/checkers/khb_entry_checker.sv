@@ -9,6 +9,7 @@ module khb_entry_checker
     input logic append_valid,
     input logic [1:0] prefetch_fill,
     input logic [ENTRY_W-1:0] prefetch_entry,
+    input logic [CROSSING_W-1:0] append_stamp,
     input logic append_grant,
     input logic [ENTRY_W-1:0] append_entry,
     input logic [ENTRY_W-1:0] append_next,
@@ -16,6 +17,7 @@ module khb_entry_checker
     input logic [ENTRY_W-1:0] pop_entry,
     input logic read_grant,
     input logic [ENTRY_W-1:0] read_entry,
+    input logic [CROSSING_W-1:0] read_crossing,
     input logic splice_grant,
     input list_t splice_list
 );
@@ -36,6 +38,7 @@ module khb_entry_checker
   // Every entry is free or listed. An append lists its entry and records the link that it
   // writes, and a splice walks those links from the head and frees exactly count entries.
   logic listed[DEPTH];
+  logic [CROSSING_W-1:0] owner[DEPTH];
   logic [ENTRY_W-1:0] ghost_next[DEPTH];
   logic append_take;
   logic splice_bad;
@@ -71,6 +74,7 @@ module khb_entry_checker
       splice_bad <= bad;
       if (append_take) begin
         listed[prefetch_entry] <= 1'b1;
+        owner[prefetch_entry]  <= append_stamp;
       end
     end
     if (append_grant) begin
@@ -89,7 +93,7 @@ module khb_entry_checker
 
   read_of_listed_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || sweeping)
-      read_grant |-> listed[read_entry]);
+      read_grant |-> listed[read_entry] && owner[read_entry] == read_crossing);
 
   splice_frees_its_list :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !splice_bad);

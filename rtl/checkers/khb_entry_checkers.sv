@@ -15,6 +15,7 @@ module khb_entry_checkers
         .append_valid(g_bank[bank].u_bank.append_valid),
         .prefetch_fill(g_bank[bank].u_bank.prefetch_fill),
         .prefetch_entry(g_bank[bank].u_bank.prefetch_entries[0]),
+        .append_stamp(g_bank[bank].u_bank.append_record.stamp),
         .append_grant(g_bank[bank].u_bank.append_grant),
         .append_entry(g_bank[bank].u_bank.append_entries[0]),
         .append_next(g_bank[bank].u_bank.append_links[0].next),
@@ -22,6 +23,7 @@ module khb_entry_checkers
         .pop_entry(g_bank[bank].u_bank.pop_entry),
         .read_grant(g_bank[bank].u_bank.read_grant),
         .read_entry(g_bank[bank].u_bank.read_entry),
+        .read_crossing(u_matcher.u_reader.issue_crossing),
         .splice_grant(g_bank[bank].u_bank.splice_grant),
         .splice_list(g_bank[bank].u_bank.splice_list)
     );
