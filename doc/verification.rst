@@ -584,4 +584,8 @@ task that starts at ``ready`` counts from the rise of ``ready``.
 
 The entry checker was run once in the same way, against a release that hands
 each bank its list with the tail in place of the head.
-``top_load::all_columns_saturated`` failed on ``splice_frees_its_list``.
+``top_load::all_columns_saturated`` failed on ``splice_frees_its_list``. The
+crossing comparison of ``read_of_listed_entry`` was run against a crossing
+reader that reads the index slot after the one it walks. The same case failed
+on ``read_of_listed_entry``, and without the comparison it ran on until the
+model found records outside their window.
