@@ -111,7 +111,7 @@ copies.
 | double errors | every injected double error is flagged | data, link, list, column-count and drop-mask double errors in both builds: every one that reaches an event is flagged in its record word or summary and counted, none is delivered as a clean wrong record | `top_upset_target::double_errors` |
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
 | coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,556 of 1,560 (99.7%), branches 655 of 659 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
-| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (197 s), and the trigger order of the queue (33 s), proved by k-induction of length 1; entry invariant bounded to depth 81 (350 s), which ends before the first release (see known issues). Records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 6 s) and the event builder (`builder_send`, 4 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 3 s) | `make formal` |
+| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (197 s), and the trigger order of the queue (33 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (128 s) and to depth 50 from the rise of `ready` (406 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 33 with the bank walkers and link upsets (187 s) (see known issues). Records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 6 s) and the event builder (`builder_send`, 4 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 3 s) | `make formal` |
 | mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
 | clock | 320 MHz in ASAP7 | before placement: worst setup slack +221.3 ps and hold slack +32.1 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit, from the previous synthesis) | `make synth` |
@@ -228,7 +228,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | item | state |
 | --- | --- |
 | layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
-| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to depth 81, which ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. The matcher proofs take the crossing reader and the event builder one at a time, without the run table, and the header bound starts at a closed queue head in front of an idle builder. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
+| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings), the trigger order of the queue, the records between bank and event and the header bound are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. The harness never builds a crossing list of more than one entry in a bank, and the task with the bank walkers and link upsets reaches 33 cycles after `ready`, before the first walk or splice. The entry proofs have no index walker, audit, quarantine or rebuild. The matcher proofs take the crossing reader and the event builder one at a time, without the run table, and the header bound starts at a closed queue head in front of an idle builder. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | state codewords in one cycle | Admission reports one corrected and one uncorrectable pulse for its 34 counter codewords, so several of them found in the same cycle add one to CORRECTED[11] or UNCORRECTABLE[11] instead of their number. The free-list registers of the banks are counted one by one. No test deposits upsets in two admission counters in one cycle. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a quota change or an audit reload in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
@@ -239,4 +239,4 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
 
 Release 1.0 is not reached yet: layout has not passed for every unit, and the entry invariant is proved only to a
-bounded depth short of a release.
+bounded depth short of the reuse of an entry.
