@@ -66,8 +66,8 @@ module khb_proof_harness
     output logic [NUM_BANKS-1:0] link_uncorrectable,
     output logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] state_corrected,
     output logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] state_uncorrectable,
-    output logic admission_state_corrected,
-    output logic admission_state_uncorrectable,
+    output logic [ADMISSION_STATE_COUNT_W-1:0] admission_state_corrected,
+    output logic [ADMISSION_STATE_COUNT_W-1:0] admission_state_uncorrectable,
     output logic index_corrected,
     output logic index_uncorrectable
 );

@@ -23,7 +23,7 @@ module khb_queue_order_harness
   logic [RUN_INDEX_W-1:0] head_first_run;
   logic head_uncorrectable;
   logic [COUNT_W-1:0] count;
-  logic corrected;
+  logic [QUEUE_COUNT_W-1:0] corrected;
 
   khb_trigger_queue #(
       .TRIPLICATE(1'b1)

@@ -34,8 +34,8 @@ module khb_queue_upset_miter
 
   queue_outputs_t reference_outputs;
   queue_outputs_t upset_outputs;
-  logic reference_corrected;
-  logic upset_corrected;
+  logic [QUEUE_COUNT_W-1:0] reference_corrected;
+  logic [QUEUE_COUNT_W-1:0] upset_corrected;
 
   khb_trigger_queue #(
       .TRIPLICATE(1'b1)

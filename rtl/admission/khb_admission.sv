@@ -12,8 +12,8 @@ module khb_admission
     khb_audit_if.admission audit_bus,
     output logic [NUM_COLUMNS-1:0] refused,
     output logic [NUM_COLUMNS-1:0] late,
-    output logic state_corrected,
-    output logic state_uncorrectable
+    output logic [ADMISSION_STATE_COUNT_W-1:0] state_corrected,
+    output logic [ADMISSION_STATE_COUNT_W-1:0] state_uncorrectable
 );
 
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);

@@ -14,8 +14,8 @@ module khb_admission_usage
     output logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     output logic [USAGE_W-1:0] shared,
     output logic shared_trusted,
-    output logic corrected,
-    output logic uncorrectable
+    output logic [ADMISSION_STATE_COUNT_W-1:0] corrected,
+    output logic [ADMISSION_STATE_COUNT_W-1:0] uncorrectable
 );
 
   localparam int DROP_SUM_W = SLOT_COUNT_W + $clog2(RELEASE_GROUP);
@@ -314,7 +314,17 @@ module khb_admission_usage
   end
 
   assign counter_uncorrectable_first = counter_uncorrectable & ~counter_uncorrectable_seen;
-  assign corrected = |counter_corrected;
-  assign uncorrectable = |counter_uncorrectable_first;
+
+  // Words found in a cycle are counted each on its own. The counts are registered to keep the
+  // popcount behind the decoders off the counter add, so they reach the counter a cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected <= '0;
+      uncorrectable <= '0;
+    end else begin
+      corrected <= ADMISSION_STATE_COUNT_W'($countones(counter_corrected));
+      uncorrectable <= ADMISSION_STATE_COUNT_W'($countones(counter_uncorrectable_first));
+    end
+  end
 
 endmodule

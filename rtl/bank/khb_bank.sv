@@ -434,11 +434,10 @@ module khb_bank
       .free_tail(free_tail),
       .free_count(free_count),
       .head_pending(head_pending),
+      .state_error(state_error_found),
       .state_corrected(free_state_corrected),
       .state_uncorrectable(free_state_uncorrectable)
   );
-
-  assign state_error_found = free_state_uncorrectable != '0;
 
   // prefetch of free entries
   assign prefetch_take = append_valid && prefetch_fill != '0;

@@ -22,6 +22,7 @@ module khb_bank_free_list
     output logic [ENTRY_W-1:0] free_tail,
     output logic [FREE_COUNT_W-1:0] free_count,
     output logic head_pending,
+    output logic state_error,
     output logic [BANK_STATE_COUNT_W-1:0] state_corrected,
     output logic [BANK_STATE_COUNT_W-1:0] state_uncorrectable
 );
@@ -41,6 +42,9 @@ module khb_bank_free_list
   logic free_count_load;
   logic free_count_corrected;
   logic free_count_uncorrectable;
+  logic [FREE_LIST_REGISTERS-1:0] register_uncorrectable;
+  logic [FREE_LIST_REGISTERS-1:0] register_uncorrectable_seen;
+  logic [FREE_LIST_REGISTERS-1:0] register_uncorrectable_first;
 
   // next head, tail and count
   always_comb begin
@@ -132,10 +136,25 @@ module khb_bank_free_list
   );
 
   // codewords found in this cycle
+  assign register_uncorrectable = {
+    free_count_uncorrectable, free_tail_uncorrectable, free_head_uncorrectable
+  };
+  assign state_error = register_uncorrectable != '0;
   assign state_corrected = BANK_STATE_COUNT_W'(free_head_corrected) +
       BANK_STATE_COUNT_W'(free_tail_corrected) + BANK_STATE_COUNT_W'(free_count_corrected);
-  assign state_uncorrectable = BANK_STATE_COUNT_W'(free_head_uncorrectable) +
-      BANK_STATE_COUNT_W'(free_tail_uncorrectable) + BANK_STATE_COUNT_W'(free_count_uncorrectable);
+
+  // An uncorrectable register keeps its bits until it is next loaded, which during a relink
+  // sweep is the last sweep write, so it is counted only in the cycle it is first found.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      register_uncorrectable_seen <= '0;
+    end else begin
+      register_uncorrectable_seen <= register_uncorrectable;
+    end
+  end
+
+  assign register_uncorrectable_first = register_uncorrectable & ~register_uncorrectable_seen;
+  assign state_uncorrectable = BANK_STATE_COUNT_W'($countones(register_uncorrectable_first));
 
   // head known again once the popped link word is back
   always_ff @(posedge clk) begin

@@ -320,6 +320,7 @@ bind khb_admission khb_admission_checker u_checker (
     .*,
     .record_valid(record_bus.valid),
     .record_ready(record_bus.ready),
+    .state_uncorrectable(u_usage.recount_start),
     .usage_lost(u_usage.usage_lost),
     .recount_active(u_usage.recount_active),
     .recount_last(u_usage.recount_last),

@@ -208,10 +208,16 @@ package khb_pkg;
 
   localparam int NUM_UPSET_SOURCES = 12;
 
-  // coded state registers of UPSET_STATE
+  // words of UPSET_EVENT_BUFFER, UPSET_TRIGGER_QUEUE and UPSET_STATE that one cycle can find
+  localparam int BUFFER_READS = 2;
+  localparam int BUFFER_COUNT_W = $clog2(BUFFER_READS + 1);
+  localparam int QUEUE_WORDS = 2 * TRIGGER_DEPTH;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_WORDS + 1);
   localparam int FREE_LIST_REGISTERS = 3;
-  localparam int STATE_REGISTERS = NUM_COLUMNS + 1 + NUM_BANKS * FREE_LIST_REGISTERS;
+  localparam int ADMISSION_REGISTERS = 2 * (NUM_COLUMNS + 1);
+  localparam int STATE_REGISTERS = ADMISSION_REGISTERS + NUM_BANKS * FREE_LIST_REGISTERS;
   localparam int BANK_STATE_COUNT_W = $clog2(FREE_LIST_REGISTERS + 1);
+  localparam int ADMISSION_STATE_COUNT_W = $clog2(ADMISSION_REGISTERS + 1);
   localparam int STATE_COUNT_W = $clog2(STATE_REGISTERS + 1);
 
   typedef struct packed {
@@ -225,10 +231,14 @@ package khb_pkg;
     logic crossing_lost;
     logic [1:0] credit_error;
     logic pointer_disagree;
-    // one bit per source below UPSET_STATE
-    logic [UPSET_STATE-1:0] corrected;
-    logic [UPSET_STATE-1:0] uncorrectable;
-    // state codewords found in the cycle
+    // one bit per source below UPSET_EVENT_BUFFER
+    logic [UPSET_EVENT_BUFFER-1:0] corrected;
+    logic [UPSET_EVENT_BUFFER-1:0] uncorrectable;
+    // words found in the cycle
+    logic [BUFFER_COUNT_W-1:0] buffer_corrected;
+    logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable;
+    logic [QUEUE_COUNT_W-1:0] queue_corrected;
+    logic queue_uncorrectable;
     logic [STATE_COUNT_W-1:0] state_corrected;
     logic [STATE_COUNT_W-1:0] state_uncorrectable;
   } counter_pulses_t;

@@ -46,8 +46,8 @@ module khb_event_builder
     input logic event_ready,
 
     output logic event_sent,
-    output logic buffer_corrected,
-    output logic buffer_uncorrectable,
+    output logic [BUFFER_COUNT_W-1:0] buffer_corrected,
+    output logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable,
     output logic queue_uncorrectable
 );
 
@@ -394,15 +394,15 @@ module khb_event_builder
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       event_sent <= 1'b0;
-      buffer_corrected <= 1'b0;
-      buffer_uncorrectable <= 1'b0;
+      buffer_corrected <= '0;
+      buffer_uncorrectable <= '0;
       queue_uncorrectable <= 1'b0;
     end else begin
       event_sent <= word_handed && event_data[WORD_W-1-:WORD_TYPE_W] == WORD_SUMMARY;
-      buffer_corrected <= (lookup_pending && run_word_corrected) ||
-          (record_pending && buffer_word_corrected);
-      buffer_uncorrectable <= (lookup_pending && run_word_uncorrectable) ||
-          (record_pending && buffer_word_uncorrectable);
+      buffer_corrected <= BUFFER_COUNT_W'(lookup_pending && run_word_corrected) +
+          BUFFER_COUNT_W'(record_pending && buffer_word_corrected);
+      buffer_uncorrectable <= BUFFER_COUNT_W'(lookup_pending && run_word_uncorrectable) +
+          BUFFER_COUNT_W'(record_pending && buffer_word_uncorrectable);
       queue_uncorrectable <= header_push && head_uncorrectable;
     end
   end

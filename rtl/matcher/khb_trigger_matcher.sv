@@ -19,9 +19,9 @@ module khb_trigger_matcher
     output logic event_sent,
     output logic run_cap_drop,
     output logic crossing_lost,
-    output logic buffer_corrected,
-    output logic buffer_uncorrectable,
-    output logic queue_corrected,
+    output logic [BUFFER_COUNT_W-1:0] buffer_corrected,
+    output logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable,
+    output logic [QUEUE_COUNT_W-1:0] queue_corrected,
     output logic queue_uncorrectable
 );
 

@@ -23,7 +23,7 @@ module khb_trigger_queue
     output logic head_uncorrectable,
 
     output logic [TRIGGER_INDEX_W:0] count,
-    output logic corrected
+    output logic [QUEUE_COUNT_W-1:0] corrected
 );
 
   // tag and crossing, shown in the event words
@@ -95,7 +95,15 @@ module khb_trigger_queue
     assign binding_value[index] = binding_t'(binding);
   end
 
-  assign corrected = |{entry_corrected, binding_disagree};
+  // Every entry and binding found in a cycle counts on its own. The count is registered to keep
+  // the 64-input popcount off the counter add, so it reaches the counter a cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected <= '0;
+    end else begin
+      corrected <= QUEUE_COUNT_W'($countones({entry_corrected, binding_disagree}));
+    end
+  end
 
   // pointers
   assign pop_taken = pop && count != '0;

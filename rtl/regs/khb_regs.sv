@@ -68,9 +68,13 @@ module khb_regs
   localparam int COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
   localparam int COUNT_PROTOCOL_ERRORS = COUNT_BLOCK;
   localparam int COUNT_CREDIT_ERRORS = COUNT_BLOCK + 6;
+  localparam int COUNT_BUFFER_CORRECTED = COUNT_CORRECTED + UPSET_EVENT_BUFFER;
+  localparam int COUNT_BUFFER_UNCORRECTABLE = COUNT_UNCORRECTABLE + UPSET_EVENT_BUFFER;
+  localparam int COUNT_QUEUE_CORRECTED = COUNT_CORRECTED + UPSET_TRIGGER_QUEUE;
   localparam int COUNT_STATE_CORRECTED = COUNT_CORRECTED + UPSET_STATE;
   localparam int COUNT_STATE_UNCORRECTABLE = COUNT_UNCORRECTABLE + UPSET_STATE;
-  localparam int AMOUNT_W = (STATE_COUNT_W > COLUMN_W + 1) ? STATE_COUNT_W : COLUMN_W + 1;
+  localparam int UPSET_AMOUNT_W = (QUEUE_COUNT_W > STATE_COUNT_W) ? QUEUE_COUNT_W : STATE_COUNT_W;
+  localparam int AMOUNT_W = (UPSET_AMOUNT_W > COLUMN_W + 1) ? UPSET_AMOUNT_W : COLUMN_W + 1;
 
   typedef struct packed {
     logic valid;
@@ -292,8 +296,12 @@ module khb_regs
   // counters
   assign counter_pulse = {
     |pulses.state_uncorrectable,
+    pulses.queue_uncorrectable,
+    |pulses.buffer_uncorrectable,
     pulses.uncorrectable,
     |pulses.state_corrected,
+    |pulses.queue_corrected,
+    |pulses.buffer_corrected,
     pulses.corrected,
     pulses.pointer_disagree,
     |pulses.credit_error,
@@ -315,6 +323,9 @@ module khb_regs
     counter_amount[COUNT_PROTOCOL_ERRORS] = AMOUNT_W'(pulses.protocol_errors);
     counter_amount[COUNT_CREDIT_ERRORS] = AMOUNT_W'(pulses.credit_error[0]) +
         AMOUNT_W'(pulses.credit_error[1]);
+    counter_amount[COUNT_BUFFER_CORRECTED] = AMOUNT_W'(pulses.buffer_corrected);
+    counter_amount[COUNT_BUFFER_UNCORRECTABLE] = AMOUNT_W'(pulses.buffer_uncorrectable);
+    counter_amount[COUNT_QUEUE_CORRECTED] = AMOUNT_W'(pulses.queue_corrected);
     counter_amount[COUNT_STATE_CORRECTED] = AMOUNT_W'(pulses.state_corrected);
     counter_amount[COUNT_STATE_UNCORRECTABLE] = AMOUNT_W'(pulses.state_uncorrectable);
   end

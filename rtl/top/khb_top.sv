@@ -58,8 +58,8 @@ module khb_top
   logic [NUM_BANKS-1:0] bank_quarantined;
   logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] state_corrected;
   logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] state_uncorrectable;
-  logic admission_state_corrected;
-  logic admission_state_uncorrectable;
+  logic [ADMISSION_STATE_COUNT_W-1:0] admission_state_corrected;
+  logic [ADMISSION_STATE_COUNT_W-1:0] admission_state_uncorrectable;
   logic [STATE_COUNT_W-1:0] state_corrected_sum;
   logic [STATE_COUNT_W-1:0] state_uncorrectable_sum;
   logic report_request;
@@ -214,7 +214,8 @@ module khb_top
   end
 
   // state codewords found this cycle
-  // The bank counts come from registers, so this add stays short ahead of the counter.
+  // The admission and bank counts come from registers, so this add stays short ahead of the
+  // counter.
   always_comb begin
     state_corrected_sum = STATE_COUNT_W'(admission_state_corrected);
     state_uncorrectable_sum = STATE_COUNT_W'(admission_state_uncorrectable);
@@ -258,10 +259,10 @@ module khb_top
       .event_sent(pulses.event_sent),
       .run_cap_drop(pulses.run_cap_drop),
       .crossing_lost(pulses.crossing_lost),
-      .buffer_corrected(pulses.corrected[UPSET_EVENT_BUFFER]),
-      .buffer_uncorrectable(pulses.uncorrectable[UPSET_EVENT_BUFFER]),
-      .queue_corrected(pulses.corrected[UPSET_TRIGGER_QUEUE]),
-      .queue_uncorrectable(pulses.uncorrectable[UPSET_TRIGGER_QUEUE])
+      .buffer_corrected(pulses.buffer_corrected),
+      .buffer_uncorrectable(pulses.buffer_uncorrectable),
+      .queue_corrected(pulses.queue_corrected),
+      .queue_uncorrectable(pulses.queue_uncorrectable)
   );
 
   khb_output u_output (

@@ -62,8 +62,8 @@ module khb_admission_flat
 
     output logic [NUM_COLUMNS-1:0] refused,
     output logic [NUM_COLUMNS-1:0] late,
-    output logic state_corrected,
-    output logic state_uncorrectable
+    output logic [ADMISSION_STATE_COUNT_W-1:0] state_corrected,
+    output logic [ADMISSION_STATE_COUNT_W-1:0] state_uncorrectable
 );
 
   khb_timebase_if time_bus ();

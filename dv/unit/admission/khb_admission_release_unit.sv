@@ -102,10 +102,10 @@ module khb_admission_release_unit
   logic [NUM_BANKS-1:0] data_uncorrectable;
   logic [NUM_BANKS-1:0] link_corrected;
   logic [NUM_BANKS-1:0] link_uncorrectable;
-  logic [NUM_BANKS-1:0] bank_state_corrected;
-  logic [NUM_BANKS-1:0] bank_state_uncorrectable;
-  logic state_corrected;
-  logic state_uncorrectable;
+  logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] bank_state_corrected;
+  logic [NUM_BANKS-1:0][BANK_STATE_COUNT_W-1:0] bank_state_uncorrectable;
+  logic [ADMISSION_STATE_COUNT_W-1:0] state_corrected;
+  logic [ADMISSION_STATE_COUNT_W-1:0] state_uncorrectable;
   logic index_corrected;
   logic index_uncorrectable;
 

@@ -18,6 +18,10 @@ module khb_regs_unit
     input logic [PHASE_W-1:0] phase,
     input logic [COLUMN_W:0] protocol_errors,
     input logic [1:0] credit_error,
+    input logic [BUFFER_COUNT_W-1:0] buffer_corrected,
+    input logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable,
+    input logic [QUEUE_COUNT_W-1:0] queue_corrected,
+    input logic queue_uncorrectable,
     input logic [STATE_COUNT_W-1:0] state_corrected,
     input logic [STATE_COUNT_W-1:0] state_uncorrectable,
 
@@ -48,6 +52,10 @@ module khb_regs_unit
     pulses = '0;
     pulses.protocol_errors = protocol_errors;
     pulses.credit_error = credit_error;
+    pulses.buffer_corrected = buffer_corrected;
+    pulses.buffer_uncorrectable = buffer_uncorrectable;
+    pulses.queue_corrected = queue_corrected;
+    pulses.queue_uncorrectable = queue_uncorrectable;
     pulses.state_corrected = state_corrected;
     pulses.state_uncorrectable = state_uncorrectable;
   end
