@@ -1438,3 +1438,34 @@ async def both_scrubs_meet_release(dut):
                 check_writeback_alone(where, watch, result, counted, link, originals[link])
     check_meetings(dut, "release")
     await bench.take_everything("release_walk")
+
+
+def free_list_register(dut, name):
+    return getattr(dut.u_bank.u_free_list, f"u_free_{name}").stored
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def free_list_upsets_in_sweep(dut):
+    bench = BankBench(dut, 23)
+    await bench.start()
+    before = Counter(bench.pulses)
+
+    # Upset the registers in the first cycle of the sweep after a reset. The sweep loads them only in
+    # its last cycle, so the double errors are read for about 1,024 cycles but count once each.
+    bench.deposits = [
+        (free_list_register(dut, "head"), (0, 3)),
+        (free_list_register(dut, "tail"), (2, 7)),
+        (free_list_register(dut, "count"), (4,)),
+    ]
+    await bench.reset()
+    counted = {name: bench.pulses[name] - before[name] for name in ("state_corrected", "state_uncorrectable")}
+    if counted != {"state_corrected": 1, "state_uncorrectable": 2}:
+        raise BankModelError(f"free-list upsets in the sweep counted as {counted}, expected 1 corrected and 2")
+
+    # the sweep rewrote them, and the bank starts clean
+    if bench.read_signal("quarantined") or not bench.read_signal("in_service"):
+        raise BankModelError("bank not in service after a sweep that met free-list upsets")
+    bench.check_offer()
+    await bench.take_everything("after")
+    if bench.handed_out != list(range(BANK_DEPTH)):
+        raise BankModelError("free list not walked as 0..1023 after the sweep")

@@ -26,6 +26,7 @@ TESTS = [
     "both_scrubs_meet_append",
     "both_scrubs_meet_splice",
     "both_scrubs_meet_release",
+    "free_list_upsets_in_sweep",
 ]
 
 
