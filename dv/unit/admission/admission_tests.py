@@ -119,6 +119,7 @@ class AdmissionBench:
         self.expect_free = False
         self.counter_upsets = []
         self.state_uncorrectable = 0
+        self.state_corrected = 0
         self.never_wait = set()
 
     # stimulus helpers
@@ -343,6 +344,7 @@ class AdmissionBench:
 
         self.index_corrections += self.signal("index_corrected")
         self.state_uncorrectable += self.signal("state_uncorrectable")
+        self.state_corrected += self.signal("state_corrected")
         for column in range(NUM_COLUMNS):
             self.refused_pulses[column] += (refused >> column) & 1
             self.late_pulses[column] += (late >> column) & 1
@@ -1424,3 +1426,49 @@ async def refused_records_never_wait(dut):
     if not all(bench.model.admitted[column] for column in busy) or bench.longest_wait == 0:
         raise AdmissionError(f"busy columns admitted {[bench.model.admitted[c] for c in busy]}, "
                              f"longest wait {bench.longest_wait}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def counter_words_in_one_cycle(dut):
+    bench = AdmissionBench(dut, 51)
+    await bench.start()
+    usage_block = dut.u_admission.u_usage
+    await bench.stream(40, lambda index, time: index % 4)
+    await bench.finish()
+
+    # Every word is hit in the same cycle. Only check bits are flipped, so no value changes, and
+    # both words of column 7 stay uncorrectable until its next take.
+    doubles = [
+        usage_block.g_usage[5].u_usage.stored,
+        usage_block.g_usage[6].u_twin.stored,
+        usage_block.g_usage[7].u_usage.stored,
+        usage_block.g_usage[7].u_twin.stored,
+        usage_block.u_shared_twin.stored,
+    ]
+    singles = [
+        usage_block.g_usage[8].u_usage.stored,
+        usage_block.g_usage[9].u_twin.stored,
+        usage_block.u_shared.stored,
+    ]
+    uncorrectable_before = bench.state_uncorrectable
+    corrected_before = bench.state_corrected
+    upset = None
+    for handle in doubles:
+        upset = bench.upset_counter(handle, (USAGE_W, USAGE_W + 1))
+    bench.scheduled.setdefault(upset - 1, []).append(
+        lambda: bench.deposits.extend((handle, (USAGE_W + 2,)) for handle in singles)
+    )
+    await bench.idle(RECOUNT_STEPS + 4 * PHASES)
+    counted = (bench.state_uncorrectable - uncorrectable_before, bench.state_corrected - corrected_before)
+    if counted != (len(doubles), len(singles)):
+        raise AdmissionError(f"counter words counted as {counted}, expected {(len(doubles), len(singles))}")
+
+    # a take of column 7 rewrites both its words, which are counted no more
+    await bench.stream(6, lambda index, time: 7)
+    await bench.finish()
+    words = [counter_value(getattr(usage_block.g_usage[7], word).stored) for word in ("u_usage", "u_twin")]
+    if words != [bench.model.usage[7]] * 2:
+        raise AdmissionError(f"usage words {words} of column 7, model {bench.model.usage[7]}")
+    counted = (bench.state_uncorrectable - uncorrectable_before, bench.state_corrected - corrected_before)
+    if counted != (len(doubles), len(singles)):
+        raise AdmissionError(f"counter words counted as {counted} after the rewrite, expected the same")

@@ -26,6 +26,7 @@ TESTS = [
     "banks_out_full_rate",
     "shared_count_double_error",
     "refused_records_never_wait",
+    "counter_words_in_one_cycle",
 ]
 
 
