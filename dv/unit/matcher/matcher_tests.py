@@ -1037,3 +1037,36 @@ async def event_buffer_upsets(dut):
         raise MatcherError("summary flagged an upset that came after it was sent")
     if not bench.pulses["buffer_uncorrectable"] or not bench.pulses["buffer_corrected"]:
         raise MatcherError(f"event buffer upsets not counted: {bench.pulses}")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def queue_words_in_one_cycle(dut):
+    bench = MatcherBench(dut, 70)
+    await bench.start()
+    bench.ready = 1
+    await bench.until_steady()
+    queue = dut.u_matcher.u_trigger_queue
+
+    # single errors in four entries and one copy of three bindings, all in one cycle
+    entries = (0, 5, 17, 31)
+    bindings = (3, 5, 20)
+    bench.deposits = [(queue.g_entry[index].u_entry.stored, (2,)) for index in entries]
+    bench.deposits += [(queue.g_entry[index].u_binding.copy[1], (0,)) for index in bindings]
+    await bench.step()
+    await bench.idle(PHASES)
+    expected = {"queue_corrected": len(entries) + len(bindings), "queue_uncorrectable": 0}
+    got = {name: bench.pulses[name] for name in expected}
+    if got != expected:
+        raise MatcherError(f"trigger queue upsets counted as {got}, expected {expected}")
+
+    # the corrected entries still carry triggers
+    first = bench.time.write + 2
+    bench.plan[first] = (plan_records(8, bench.rng), 0)
+    bench.trigger_for(first, 1, 21)
+    await bench.drain()
+    checker = EventChecker(bench.crossings, bench.triggers, bench.deadline_cycles)
+    for trigger in bench.triggers:
+        checker.check_event(trigger)
+    got = {name: bench.pulses[name] for name in expected}
+    if got != expected:
+        raise MatcherError(f"trigger queue upsets counted as {got} after an event, expected {expected}")

@@ -23,6 +23,7 @@ TESTS = [
     "quarantined_bank_still_read",
     "long_stall_latency_500",
     "event_buffer_upsets",
+    "queue_words_in_one_cycle",
 ]
 
 
