@@ -8,9 +8,14 @@ ADDRESS_PROTOCOL_ERRORS = 0x100
 ADDRESS_CREDIT_ERRORS = 0x118
 ADDRESS_CORRECTED = 0x140
 ADDRESS_UNCORRECTABLE = 0x180
+UPSET_EVENT_BUFFER = 9
+UPSET_TRIGGER_QUEUE = 10
 UPSET_STATE = 11
-# usage counters, shared count and the head, tail and count registers of four banks
-STATE_REGISTERS = 16 + 1 + 4 * 3
+# two words each of the usage counters and the shared count, and the head, tail and count registers of four banks
+STATE_REGISTERS = 2 * (16 + 1) + 4 * 3
+# a run descriptor and an event buffer word, and 32 trigger-queue entries with their bindings
+BUFFER_READS = 2
+QUEUE_WORDS = 2 * 32
 
 
 async def start(dut):
@@ -24,6 +29,10 @@ async def start(dut):
     dut.phase.value = 0
     dut.protocol_errors.value = 0
     dut.credit_error.value = 0
+    dut.buffer_corrected.value = 0
+    dut.buffer_uncorrectable.value = 0
+    dut.queue_corrected.value = 0
+    dut.queue_uncorrectable.value = 0
     dut.state_corrected.value = 0
     dut.state_uncorrectable.value = 0
     for _ in range(4):
@@ -178,3 +187,37 @@ async def state_codewords_of_one_cycle(dut):
     await pulse(dut, dut.state_uncorrectable, 2, 4)
     count = await read(dut, ADDRESS_UNCORRECTABLE + 4 * UPSET_STATE)
     assert count == 8, f"UNCORRECTABLE[11] {count} after a clear and 4 cycles of 2"
+
+
+@cocotb.test()
+async def buffer_and_queue_words_of_one_cycle(dut):
+    await start(dut)
+
+    # every word found in a cycle counts on its own
+    await pulse(dut, dut.buffer_corrected, BUFFER_READS, 3)
+    await pulse(dut, dut.buffer_uncorrectable, BUFFER_READS, 2)
+    await pulse(dut, dut.buffer_uncorrectable, 1, 1)
+    counts = await read_upset_counters(dut, UPSET_EVENT_BUFFER)
+    expected = (3 * BUFFER_READS, 2 * BUFFER_READS + 1)
+    assert counts == expected, f"CORRECTED[9], UNCORRECTABLE[9] {counts}, expected {expected}"
+    await pulse(dut, dut.queue_corrected, QUEUE_WORDS, 4)
+    await pulse(dut, dut.queue_uncorrectable, 1, 3)
+    counts = await read_upset_counters(dut, UPSET_TRIGGER_QUEUE)
+    expected = (4 * QUEUE_WORDS, 3)
+    assert counts == expected, f"CORRECTED[10], UNCORRECTABLE[10] {counts}, expected {expected}"
+
+    # the counts of the other sources stay put
+    for source in range(UPSET_STATE + 1):
+        if source not in (UPSET_EVENT_BUFFER, UPSET_TRIGGER_QUEUE):
+            counts = await read_upset_counters(dut, source)
+            assert counts == (0, 0), f"CORRECTED[{source}], UNCORRECTABLE[{source}] {counts} moved"
+
+    # every queue word in every cycle up to and past the top
+    cycles = (65535 - 4 * QUEUE_WORDS) // QUEUE_WORDS
+    await pulse(dut, dut.queue_corrected, QUEUE_WORDS, cycles)
+    count = await read(dut, ADDRESS_CORRECTED + 4 * UPSET_TRIGGER_QUEUE)
+    expected = (4 + cycles) * QUEUE_WORDS
+    assert count == expected, f"CORRECTED[10] {count}, expected {expected}"
+    await pulse(dut, dut.queue_corrected, QUEUE_WORDS, 1)
+    count = await read(dut, ADDRESS_CORRECTED + 4 * UPSET_TRIGGER_QUEUE)
+    assert count == COUNTER_MAX, f"CORRECTED[10] {count} after an add past the top"

@@ -9,6 +9,7 @@ TESTS = [
     "protocol_errors_of_all_columns",
     "credit_errors_of_both_channels",
     "state_codewords_of_one_cycle",
+    "buffer_and_queue_words_of_one_cycle",
 ]
 
 
