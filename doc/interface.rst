@@ -354,7 +354,9 @@ The head, tail and free count of each bank are coded registers of the same
 source. Every state codeword is counted on its own, so codewords found in the
 same cycle add their number to the counter. For example, double errors found in
 the free-list registers of three banks in one cycle add three to
-UNCORRECTABLE[11].
+UNCORRECTABLE[11]. An uncorrectable free-list register is also counted only in
+the cycle in which it first reads uncorrectable. This matters during a relink
+sweep, which leaves the stored bits as they are until its last write.
 
 When any of the 34 codewords is first read uncorrectable in cycle e, admission
 recounts the shared count from the usage counters. It reads one usage counter
@@ -732,6 +734,18 @@ copy not complete at the slot deadline          records truncated or crossing lo
 output credit beyond 8                          credit dropped, CREDIT_ERRORS, STATUS bit 2
 unmapped address, RO write, value out of range  PSLVERR, no change
 =============================================== =========================================================
+
+Sources 0 to 8 find at most one word in a cycle. The data RAM and the link RAM
+of a bank each have one read in a cycle, shared by their clients and their
+walkers. The crossing index counts each codeword of a slot read on its own and
+passes the counts on at one per cycle, so codewords found together reach
+CORRECTED[8] or UNCORRECTABLE[8] over the following cycles. Sources 9, 10 and
+11 add the number of words found in a cycle. The event builder can read a run
+descriptor and an event buffer word in one cycle, and the trigger queue decodes
+its 32 entries and compares the copies of its 32 bindings in every cycle. The
+state registers are listed under Counter upsets. Every source registers its
+count once ahead of the counter, so a word found in cycle e is included in
+CORRECTED[i] or UNCORRECTABLE[i] from cycle e+2.
 
 Bank reads never write back, so a word with a single error is counted again on
 every read until an append, a splice, the relink sweep or a scrub write-back
