@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from matcher_model import (
     BANK_DEPTH,
@@ -1070,3 +1070,63 @@ async def queue_words_in_one_cycle(dut):
     got = {name: bench.pulses[name] for name in expected}
     if got != expected:
         raise MatcherError(f"trigger queue upsets counted as {got} after an event, expected {expected}")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def buffer_words_in_one_cycle(dut):
+    bench = MatcherBench(dut, 71, latency=8)
+    bench.default_records = (2, 10)
+    await bench.start()
+    bench.ready = 1
+    await bench.until_steady()
+
+    # Every descriptor and event buffer word gets a single error in the cycle after it is written,
+    # so every read of either memory finds one, and a lookup of the next event often meets a
+    # record read of the current one.
+    memories = [dut.u_matcher.u_run_ram.memory, dut.u_matcher.u_event_ram.memory]
+    sizes = [len(memory) for memory in memories]
+    flipped = [[None] * size for size in sizes]
+
+    async def corrupt_new_words():
+        # out of the read-only phase that a step ends in, still ahead of the next rising edge
+        await Timer(1, unit="ns")
+        for memory, size, seen in zip(memories, sizes, flipped):
+            for index in range(size):
+                value = int(memory[index].value)
+                if value != seen[index]:
+                    seen[index] = value ^ 1
+                    memory[index].value = seen[index]
+
+    await corrupt_new_words()
+    tag = 40
+    for window, burst in ((4, 6), (2, 5), (3, 4)):
+        bench.window = window
+        first = bench.time.write + 2
+        for index in range(burst):
+            bench.trigger_at(first + index, (3 * index) % PHASES, tag)
+            tag += 1
+        while bench.time.write < first + burst + bench.time.latency + 8:
+            await bench.step()
+            await corrupt_new_words()
+    for _ in range(20000):
+        if bench.current_event == len(bench.triggers) and not bench.scheduled_triggers:
+            break
+        await bench.step()
+        await corrupt_new_words()
+    else:
+        raise MatcherError(f"{len(bench.triggers) - bench.current_event} events not sent")
+    await bench.idle(4 * PHASES)
+
+    checker = EventChecker(bench.crossings, bench.triggers, bench.deadline_cycles)
+    for trigger in bench.triggers:
+        checker.check_event(trigger)
+    descriptors = sum(trigger.window for trigger in bench.triggers)
+    records = sum(len(trigger.words) - 2 for trigger in bench.triggers)
+    dut._log.info(f"{len(bench.triggers)} events read {descriptors} descriptors and {records} records")
+    expected = {"buffer_corrected": descriptors + records, "buffer_uncorrectable": 0}
+    got = {name: bench.pulses[name] for name in expected}
+    if got != expected:
+        raise MatcherError(
+            f"event buffer and descriptor reads counted as {got}, expected {expected} "
+            f"({descriptors} descriptors, {records} records)"
+        )

@@ -24,6 +24,7 @@ TESTS = [
     "long_stall_latency_500",
     "event_buffer_upsets",
     "queue_words_in_one_cycle",
+    "buffer_words_in_one_cycle",
 ]
 
 
