@@ -231,6 +231,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings), the trigger order of the queue, the records between bank and event and the header bound are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. The harness never builds a crossing list of more than one entry in a bank, and the task with the bank walkers and link upsets reaches 33 cycles after `ready`, before the first walk or splice. The entry proofs have no index walker, audit, quarantine or rebuild. The matcher proofs take the crossing reader and the event builder one at a time, without the run table, and the header bound starts at a closed queue head in front of an idle builder. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a quota change or an audit reload in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
+| quarantined free-list registers | A double error in a free-list register of a bank that is already quarantined is not counted in UNCORRECTABLE[11]. The bank takes no records and its free list is rebuilt by the relink sweep, so no record is affected. No test deposits one. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, and the default arm of the audit state machine only after an upset of its state. The common unit testbench does not take the coverage switch, so its runs are not measured. |
 | timing | `make timing` is before placement, with an ideal clock and no wire delays. The fake macros' liberty files have one typical corner, so macro paths use typical macro timing at every corner, also in layout. |
 | gate level | The traffic case of `make gate` is small (one window, no refusals, no upsets), and the lite build is not simulated at gate level. A netlist has no hierarchy, so the testbench runs it without the pointer and walker probes (`KHB_NETLIST=1`). |
