@@ -85,8 +85,9 @@ checks the output.  The free points are these:
   has reloaded it ``AUDIT_PASSES`` walker passes later.  A pass is taken to
   last at most one index step per crossing, or one per scrub interval when
   that is longer.
-* a usage counter with a double error is decided with its stored bits
-  until the audit reloads it, which may happen from the first audit
+* a usage counter whose two words turn uncorrectable in the same cycle is
+  decided with the stored bits of its first word until the audit reloads
+  it, which may happen from the first audit
   compare after the deposit up to ``AUDIT_TAIL`` cycles after the second
   index pass that ends after it.  Without the index pass reports the
   reload may come at any time up to the limit above, and without a
@@ -545,6 +546,7 @@ class KhbModel:
         self.passes_monitored = False
         self.recounts = []
         self.usage_upsets = []
+        self.usage_doubles = []
         self.relaxed_takes = []
         self.admitted_since_ready = 0
         self.prefetched_deposits = []
@@ -1402,7 +1404,9 @@ class KhbModel:
         """The testbench flipped ``flipped_bits`` of one word at the end of ``time``.
 
         ``memory`` is ``data<b>``, ``link<b>``, ``list<b>``, ``count``,
-        ``drop``, ``event_buffer``, ``trigger_queue`` or ``timebase`` and
+        ``drop``, ``event_buffer``, ``trigger_queue``, ``timebase``, one of
+        the two words of a usage counter or the shared count (``usage<c>``,
+        ``usage_twin<c>``, ``shared``, ``shared_twin``) or a free-list register, and
         ``index`` the entry, slot, event buffer or queue index.  One flipped bit changes no delivered
         record and only lets the corrected counter of the source count.  With ``miscorrected`` the
         flipped bits decode as a single error in another bit, so every read counts as corrected and
@@ -1426,6 +1430,12 @@ class KhbModel:
         * ``event_buffer``: record words may be flagged.
         * ``trigger_queue``: the tag and crossing of later headers and
           summaries are not checked (a double error shows the raw fields).
+        * ``usage<c>`` or ``usage_twin<c>``: counted once, and the shared count
+          is recounted.  The column keeps its usage unless both words of it
+          are hit in the same cycle, and then it goes on from the stored
+          bits of ``usage<c>``.
+        * ``shared`` or ``shared_twin``: counted once, and records at or above
+          the reserve are refused until the recount ends.
         * ``free_head<b>``, ``free_tail<b>`` or ``free_count<b>``: the bank
           is quarantined in the cycle after the register is first read, one
           or two cycles after the deposit, and UNCORRECTABLE[11] counts once.
@@ -1456,9 +1466,11 @@ class KhbModel:
             self.counters[ADDRESS_POINTER_DISAGREEMENTS].add(cycle, cycle + COUNTER_LAG)
             return
         sources["shared"] = UPSET_COUNTERS
-        if name == "usage":
-            self._usage_upset(cycle, bank, list(flipped_bits), double)
+        if name in ("usage", "usage_twin"):
+            self._usage_upset(cycle, bank, list(flipped_bits), double, name == "usage_twin")
             return
+        if name == "shared_twin":
+            name = "shared"
         if name in FREE_LIST_REGISTERS:
             self._free_list_upset(cycle, name, bank, double, undetected)
             return
@@ -1517,12 +1529,23 @@ class KhbModel:
         for take in self._relax_takes(early, cycle, lambda take: take.above_reserve, "shared count recounted"):
             self.relaxed_takes.append(take)
 
-    def _usage_upset(self, cycle: int, column: int, flipped_bits, double: bool) -> None:
-        # counted and recounted like the shared count, and the column goes on from its stored bits
+    def _usage_upset(self, cycle: int, column: int, flipped_bits, double: bool, twin: bool) -> None:
+        # every word is counted and recounted like the shared count, and a counter loses its value only when both
+        # of its words turn uncorrectable in one cycle
         self._shared_upset(cycle, double)
         if not double:
             return
         mask = sum(1 << bit for bit in flipped_bits if bit < USAGE_W)
+        for other_cycle, other_column, other_twin, other_mask in self.usage_doubles:
+            if other_column != column or other_twin == twin or abs(other_cycle - cycle) > 1:
+                continue
+            if other_cycle != cycle:
+                raise ValueError(f"double errors in the two words of column {column} one cycle apart are not modelled")
+            self._usage_lost(cycle, column, other_mask if twin else mask)
+        self.usage_doubles.append((cycle, column, twin, mask))
+
+    def _usage_lost(self, cycle: int, column: int, mask: int) -> None:
+        # the column goes on from the stored bits of its first word
         usage_low, usage_high = self._usage(cycle)
         deltas = [(usage ^ mask) - usage for usage in range(usage_low[column], usage_high[column] + 1)]
         if min(deltas) < 0:

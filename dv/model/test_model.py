@@ -1251,9 +1251,12 @@ def test_undetected_free_count_without_scrubber_quarantines_nothing():
 
 # usage counter upsets
 
-def usage_model(scrubber, passes=None):
+BOTH_WORDS = ("usage0", "usage_twin0")
+
+
+def usage_model(scrubber, passes=None, words=BOTH_WORDS):
     # column 0 holds 10 entries and column 1 holds 70 when bits 11 and 12 of the usage of column 0 flip in
-    # cycle 240, so its stored usage reads 6,154 and the recount puts 6,090 + 6 in the shared count
+    # cycle 240, so a column that loses both words reads 6,154 and the recount puts 6,090 + 6 in the shared count
     model = KhbModel(scrubber=scrubber)
     assert model.apb_write(Time(0, 0), ADDRESS_LATENCY, 500) is False
     model.ready(Time(0, 0))
@@ -1263,19 +1266,84 @@ def usage_model(scrubber, passes=None):
     assert fill(model, 1, 70, first_crossing=3)[0] == [Decision.ADMIT] * 70
     for end in passes or ():
         model.index_pass_ended(end)
-    model.upset(Time(30, 0), "usage0", 0, [11, 12])
+    for word in words:
+        model.upset(Time(30, 0), word, 0, [11, 12])
     return model
 
 
-@pytest.mark.parametrize("scrubber", [False, True])
-def test_usage_upset_counts_once_and_refuses_at_the_stored_value(scrubber):
-    model = usage_model(scrubber, passes=[] if scrubber else None)
-    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(32, 0)) == Range(1, 1)
+def probe_takes(model):
     takes = []
     for phase, column in enumerate((0, 1, 2)):
         model.send(Time(40, phase), column, record(phase + 1, 40))
         takes.append(model.take(Time(40, phase), column))
-    assert [take.reasons for take in takes] == [("quota", "quota"), ("pool", "pool"), ()]
+    return takes
+
+
+@pytest.mark.parametrize("scrubber", [False, True])
+def test_usage_upset_in_both_words_refuses_at_the_stored_value(scrubber):
+    model = usage_model(scrubber, passes=[] if scrubber else None)
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(32, 0)) == Range(2, 2)
+    assert [take.reasons for take in probe_takes(model)] == [("quota", "quota"), ("pool", "pool"), ()]
+
+
+@pytest.mark.parametrize("scrubber", [False, True])
+@pytest.mark.parametrize("word", BOTH_WORDS)
+def test_usage_upset_in_one_word_keeps_the_usage(scrubber, word):
+    model = usage_model(scrubber, passes=[] if scrubber else None, words=(word,))
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(32, 0)) == Range(1, 1)
+    takes = probe_takes(model)
+    assert [take.decision for take in takes] == [Decision.ADMIT] * 3
+    assert model.usage_reloaded_by() is None
+    assert model.held_entries(Time(41, 0)) == Range(83, 83)
+
+
+def test_usage_upset_in_one_word_refuses_above_reserve_during_the_recount():
+    # first read uncorrectable in cycle 240 or 241, so the recount ends in 256 or 257
+    model = usage_model(False, words=("usage_twin0",))
+    decisions = []
+    for time in (Time(30, 1), Time(31, 7), Time(32, 1)):
+        model.send(time, 1, record(7, time.crossing))
+        decisions.append(model.take(time, 1).decision)
+    assert decisions == [Decision.REFUSE, Decision.EITHER, Decision.ADMIT]
+
+
+def test_usage_words_of_two_columns_keep_their_usage():
+    model = usage_model(False, words=("usage0",))
+    model.upset(Time(30, 0), "usage_twin1", 0, [11, 12])
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(32, 0)) == Range(2, 2)
+    assert [take.decision for take in probe_takes(model)] == [Decision.ADMIT] * 3
+
+
+@pytest.mark.parametrize("bits, address", [([4], ADDRESS_CORRECTED), ([4, 5], ADDRESS_UNCORRECTABLE)])
+def test_state_words_of_one_cycle_count_one_each(bits, address):
+    model = usage_model(False, words=())
+    for word in ("usage3", "usage_twin7", "shared_twin", "free_head1", "free_head2"):
+        model.upset(Time(30, 0), word, 0, bits)
+    assert model.counter(address + 4 * 11, Time(30, 0)) == Range(0, 5)
+    assert model.counter(address + 4 * 11, Time(32, 0)) == Range(5, 5)
+
+
+def test_shared_twin_upset_recounts_like_the_first_word():
+    model = usage_model(False, words=())
+    model.upset(Time(30, 0), "shared_twin", 0, [0, 1])
+    assert model.counter(ADDRESS_UNCORRECTABLE + 4 * 11, Time(32, 0)) == Range(1, 1)
+    model.send(Time(30, 2), 1, record(7, 30))
+    assert model.take(Time(30, 2), 1).decision == Decision.REFUSE
+    assert [take.decision for take in probe_takes(model)] == [Decision.ADMIT] * 3
+
+
+def test_usage_upset_in_both_words_takes_the_first_word():
+    # the twin word reads a value that is too low, and the first word one that is too high
+    model = usage_model(False, words=())
+    model.upset(Time(30, 0), "usage_twin0", 0, [1, 3])
+    model.upset(Time(30, 0), "usage0", 0, [11, 12])
+    assert [take.reasons for take in probe_takes(model)] == [("quota", "quota"), ("pool", "pool"), ()]
+
+
+def test_usage_words_one_cycle_apart_are_not_modelled():
+    model = usage_model(False, words=("usage0",))
+    with pytest.raises(ValueError):
+        model.upset(Time(30, 1), "usage_twin0", 0, [11, 12])
 
 
 def test_usage_upset_reloaded_within_two_passes():
@@ -1294,5 +1362,6 @@ def test_usage_upset_reloaded_within_two_passes():
 def test_usage_upset_lowering_the_count_is_not_modelled():
     model = fresh(latency=500)
     fill(model, 0, 10)
+    model.upset(Time(20, 0), "usage0", 0, [1, 3])
     with pytest.raises(ValueError):
-        model.upset(Time(20, 0), "usage0", 0, [1, 3])
+        model.upset(Time(20, 0), "usage_twin0", 0, [1, 3])

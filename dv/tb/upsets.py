@@ -13,6 +13,10 @@ def memory_handle(dut, memory, index):
         return dut.u_matcher.u_event_ram.memory[index]
     if memory == "shared":
         return dut.u_admission.u_usage.u_shared.stored
+    if memory == "shared_twin":
+        return dut.u_admission.u_usage.u_shared_twin.stored
+    if memory.startswith("usage_twin"):
+        return dut.u_admission.u_usage.g_usage[int(memory[10:])].u_twin.stored
     if memory.startswith("usage"):
         return dut.u_admission.u_usage.g_usage[int(memory[5:])].u_usage.stored
     for register in FREE_LIST_REGISTERS:
@@ -39,7 +43,7 @@ def upset_source(memory):
         return UPSET_INDEX
     if memory == "event_buffer":
         return UPSET_EVENT_BUFFER
-    if memory == "shared" or memory.startswith(("usage",) + FREE_LIST_REGISTERS):
+    if memory.startswith(("shared", "usage") + FREE_LIST_REGISTERS):
         return UPSET_COUNTERS
     raise ValueError(memory)
 
@@ -186,7 +190,8 @@ class Hsiao:
 
 # protected memories, with data width and depth
 MEMORY_SHAPES = {"data": (40, 1024), "link": (14, 1024), "list": (30, 512), "count": (96, 512), "drop": (16, 512),
-                 "shared": (13, 1), "usage": (13, 1), "free_head": (10, 1), "free_tail": (10, 1), "free_count": (11, 1)}
+                 "shared": (13, 1), "shared_twin": (13, 1), "usage": (13, 1), "usage_twin": (13, 1),
+                 "free_head": (10, 1), "free_tail": (10, 1), "free_count": (11, 1)}
 NUM_BANKS = 4
 LIST_FIELD_W = 10
 LINK_COLUMN_W = 4
