@@ -75,12 +75,14 @@ CASES = [
     ("top_quarantine", "audit_miscorrected_list_count"),
     ("top_quarantine", "free_list_register_double_error"),
     ("top_quarantine", "free_list_registers_same_cycle"),
+    ("top_quarantine", "state_words_same_cycle"),
     ("top_quarantine", "audit_free_count_difference"),
     ("top_upsets", "prefetched_link_double_error"),
     # pointer copies
     ("top_pointers", "pointer_copies"),
     # admission accounting
     ("top_admission", "reserve_at_release"),
+    ("top_admission", "usage_word_double_error"),
     ("top_admission", "usage_counter_double_error"),
 ]
 

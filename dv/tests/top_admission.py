@@ -54,13 +54,8 @@ def events_between(env, first, last):
     return [event for event in env.events.events if first <= event.done_cycle <= last]
 
 
-@cocotb.test()
-async def usage_counter_double_error(dut):
-    scrubber = variant_has_scrubber()
-    env = await started(dut, "usage_counter_double_error", 160000, latency=USAGE_LATENCY, window=1,
-                        scrub_interval=0)
-    bench = env.bench
-    upsets = Upsets(env)
+async def usage_traffic(dut, name, cycle_limit):
+    env = await started(dut, name, cycle_limit, latency=USAGE_LATENCY, window=1, scrub_interval=0)
     traffic = Traffic(env, usage_rates())
     traffic.every_crossing(POOL_COLUMN, POOL_RATE)
     triggers = TriggerTraffic(env, TRIGGER_RATE)
@@ -69,14 +64,72 @@ async def usage_counter_double_error(dut):
     triggers.start()
     for poller in pollers:
         poller.start()
-    await bench.wait_crossings(USAGE_WARM)
+    await env.bench.wait_crossings(USAGE_WARM)
+    return env, traffic, triggers, pollers
 
-    # the column's own usage is far below 2,048, so the flip raises it
+
+def stop_traffic(traffic, triggers, pollers):
+    for poller in pollers:
+        poller.stop()
+    traffic.stop()
+    triggers.stop()
+
+
+# one word of a counter at a time, each far enough from the last that its recount has ended
+WORD_DEPOSITS = (f"usage{USAGE_COLUMN}", f"usage_twin{POOL_COLUMN}", "shared", "shared_twin")
+WORD_GAP = 12
+
+
+@cocotb.test()
+async def usage_word_double_error(dut):
+    env, traffic, triggers, pollers = await usage_traffic(dut, "usage_word_double_error", 80000)
+    bench = env.bench
+    upsets = Upsets(env)
+    counter = ADDRESS_UNCORRECTABLE + 4 * UPSET_COUNTERS
+    first_take = len(env.takes)
+    first_cycle = bench.cycle
+    counts = []
+    for memory in WORD_DEPOSITS:
+        before = (await read_counters(env, [counter]))[counter]
+        await bench.wait_phase(DEPOSIT_PHASE)
+        upsets.double_in_data(memory, 0, low=USAGE_BITS[0])
+        await bench.wait_crossings(WORD_GAP)
+        after = (await read_counters(env, [counter]))[counter]
+        counts.append(after - before)
+    stop_traffic(traffic, triggers, pollers)
+    await env.drain(40000)
+
+    # the other word keeps every count, so the model without a lost count decides every record
+    answered = events_between(env, first_cycle, bench.cycle)
+    later = {column: takes_of(env, column, first_take) for column in (USAGE_COLUMN, POOL_COLUMN)}
+    recounted = [take for take in later[POOL_COLUMN] if "shared count recounted" in take.reasons]
+    other = [take for takes in later.values() for take in takes
+             if take.decision is not Decision.ADMIT and "shared count recounted" not in take.reasons]
+    report(env, f"double errors in {', '.join(WORD_DEPOSITS)}: UNCORRECTABLE[11] counted {counts}, column "
+                f"{USAGE_COLUMN} admitted {sum(take.decision is Decision.ADMIT for take in later[USAGE_COLUMN])} "
+                f"of {len(later[USAGE_COLUMN])}, column {POOL_COLUMN} refused {len(recounted)} of "
+                f"{len(later[POOL_COLUMN])} in the recounts, {len(answered)} events sent")
+    bench.check(counts == [1] * len(WORD_DEPOSITS), f"UNCORRECTABLE[11] counted {counts}, expected one per word")
+    bench.check(later[USAGE_COLUMN] and later[POOL_COLUMN], "no record of the two columns taken")
+    bench.check(not other, f"decisions other than the recount refusals: {other[:2]}")
+    bench.check(len(answered) >= 2, f"{len(answered)} events after the first upset")
+    await env.finish()
+
+
+@cocotb.test()
+async def usage_counter_double_error(dut):
+    scrubber = variant_has_scrubber()
+    env, traffic, triggers, pollers = await usage_traffic(dut, "usage_counter_double_error", 160000)
+    bench = env.bench
+    upsets = Upsets(env)
+
+    # both words of the column in one cycle, and its usage is far below 2,048, so the flip raises it
     counter = ADDRESS_UNCORRECTABLE + 4 * UPSET_COUNTERS
     before = (await read_counters(env, [counter]))[counter]
     await bench.wait_phase(DEPOSIT_PHASE)
     deposit_cycle = bench.cycle
     upsets.double_in_data(f"usage{USAGE_COLUMN}", 0, low=USAGE_BITS[0])
+    upsets.double_in_data(f"usage_twin{USAGE_COLUMN}", 0, low=USAGE_BITS[0])
     await bench.wait_crossings(USAGE_HELD)
 
     # the column is refused at its stored usage and the pool is closed for the column above its reserve
@@ -88,11 +141,11 @@ async def usage_counter_double_error(dut):
     refused_pool = [take for take in pool if take.decision is Decision.REFUSE
                     and {"pool", "shared count recounted"} & set(take.reasons)]
     answered = events_between(env, deposit_cycle, bench.cycle)
-    report(env, f"usage of column {USAGE_COLUMN} upset in cycle {deposit_time}: UNCORRECTABLE[11] counted "
+    report(env, f"both usage words of column {USAGE_COLUMN} upset in cycle {deposit_time}: UNCORRECTABLE[11] counted "
                 f"{after - before}, in the next {USAGE_HELD} crossings column {USAGE_COLUMN} was refused "
                 f"{len(refused_quota)} of {len(stored)} times at its quota and column {POOL_COLUMN} "
                 f"{len(refused_pool)} of {len(pool)} times by the pool, {len(answered)} events sent")
-    bench.check(after - before == 1, f"UNCORRECTABLE[11] counted {after - before}, expected 1")
+    bench.check(after - before == 2, f"UNCORRECTABLE[11] counted {after - before}, expected 2")
     bench.check(refused_quota, f"no record of column {USAGE_COLUMN} refused at the stored usage")
     bench.check(refused_pool, f"no record of column {POOL_COLUMN} refused with the pool closed")
     bench.check(len(answered) >= 2, f"{len(answered)} events in {USAGE_HELD} crossings after the upset")
@@ -124,10 +177,7 @@ async def usage_counter_double_error(dut):
         if admitted:
             report(env, f"first record of column {USAGE_COLUMN} admitted after the upset was taken in cycle "
                         f"{admitted[0].time.cycle}")
-    for poller in pollers:
-        poller.stop()
-    traffic.stop()
-    triggers.stop()
+    stop_traffic(traffic, triggers, pollers)
     await env.drain(40000)
 
     if not scrubber:

@@ -897,6 +897,53 @@ async def free_list_registers_same_cycle(dut):
     await free_list_outcome(env, background, banks)
 
 
+# columns that the background keeps sending, so their usage words are written now and then
+STATE_COLUMNS = range(8, 16)
+STATE_SINGLE_BIT = 0
+STATE_DOUBLE_LOW = 11
+STATE_GAP = 4
+
+
+@cocotb.test()
+async def state_words_same_cycle(dut):
+    env, background = await free_list_start(dut, "state_words_same_cycle")
+    bench = env.bench
+    upsets = Upsets(env)
+    banks = env.random.sample(range(NUM_BANKS), 2)
+    columns = env.random.sample(STATE_COLUMNS, 2)
+    admission = [f"usage{columns[0]}", f"usage_twin{columns[1]}", "shared_twin"]
+
+    # single errors in two free-list heads and three admission words, all found in one cycle
+    singles = [f"free_head{bank}" for bank in banks] + admission
+    before = await read_counters(env, COUNTER_ADDRESSES)
+    for memory in singles:
+        upsets.deposit(memory, 0, (STATE_SINGLE_BIT,))
+    await bench.cycles(1)
+    single_cycle = env.now()
+    single_changes = await counter_changes(env, before)
+    await bench.wait_crossings(STATE_GAP)
+
+    # double errors in the same admission words and in the free-list head of one bank, which leaves service
+    before = await read_counters(env, COUNTER_ADDRESSES)
+    for memory in admission:
+        upsets.double_in_data(memory, 0, low=STATE_DOUBLE_LOW)
+    upsets.double_in_check(f"free_head{banks[0]}", 0)
+    await bench.cycles(1)
+    double_cycle = env.now()
+    await wait_quarantined(env, 1 << banks[0], 4 * PHASES)
+    double_changes = await counter_changes(env, before)
+
+    report(env, f"single errors in {', '.join(singles)} by cycle {single_cycle}: CORRECTED[11] counted "
+                f"{single_changes[0]}, UNCORRECTABLE[11] {single_changes[1]}; double errors in "
+                f"{', '.join(admission)} and free_head{banks[0]} by cycle {double_cycle}: CORRECTED[11] counted "
+                f"{double_changes[0]}, UNCORRECTABLE[11] {double_changes[1]}")
+    bench.check(single_changes == [len(singles), 0],
+                f"single errors counted {single_changes}, expected [{len(singles)}, 0]")
+    bench.check(double_changes == [0, len(admission) + 1],
+                f"double errors counted {double_changes}, expected [0, {len(admission) + 1}]")
+    await free_list_outcome(env, background, banks[:1])
+
+
 @cocotb.test()
 async def audit_free_count_difference(dut):
     env, background = await free_list_start(dut, "audit_free_count_difference")
