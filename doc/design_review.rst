@@ -365,7 +365,10 @@ of the README.
        words of one counter at once is still copied by the recount.
      - ``dv/unit/admission::shared_count_double_error``, which deposits a
        double error in each word of a usage counter and of the shared count
-       under traffic
+       under traffic. ``top_admission::usage_word_double_error`` deposits one
+       at a time in the first word of one usage counter, the second word of
+       another and each word of the shared count, and ``top_admission::usage_counter_double_error`` in both words of one
+       usage counter in the same cycle.
    * - R3-5
      - A recount reads a column before an audit reload of the same column and
        writes its sum after it, so the shared count keeps the difference.
