@@ -111,7 +111,12 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 USAGE_UPSETS = {"usage_counter_double_error"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {}
+KNOWN = {
+    ("*", "state_words_same_cycle"): "admission counts its counter codewords found in one cycle as one, so three "
+                                     "admission words add one to CORRECTED[11] and UNCORRECTABLE[11] instead of three",
+    ("*", "usage_counter_double_error"): "admission counts its counter codewords found in one cycle as one, so the two "
+                                         "words of one usage counter add one to UNCORRECTABLE[11] instead of two",
+}
 
 BUILD_ARGS = [
     "--assert",

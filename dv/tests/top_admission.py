@@ -11,7 +11,7 @@ from scenario import (
     started,
 )
 from traffic import Traffic, TriggerTraffic, random_payload
-from upsets import UPSET_COUNTERS, Upsets
+from upsets import CLEAN, UPSET_COUNTERS, Upsets, code_of, memory_handle
 from words import NUM_COLUMNS, PHASES
 
 RESERVE = 64
@@ -48,6 +48,13 @@ def takes_of(env, column, first):
 # a take in the cycle before the deposit is decided after it
 def takes_after(env, column, time):
     return [take for take in env.takes if take.column == column and take.time.cycle >= time - 1]
+
+
+def counter_words(env, memory):
+    """Decoded status and data of both words of the counter that ``memory`` names."""
+    name = memory.replace("_twin", "")
+    twin = name.replace("usage", "usage_twin") if name.startswith("usage") else "shared_twin"
+    return [code_of(word).decode(int(memory_handle(env.dut, word, 0).value))[:2] for word in (name, twin)]
 
 
 def events_between(env, first, last):
@@ -89,13 +96,18 @@ async def usage_word_double_error(dut):
     first_take = len(env.takes)
     first_cycle = bench.cycle
     counts = []
+    words = []
     for memory in WORD_DEPOSITS:
         before = (await read_counters(env, [counter]))[counter]
         await bench.wait_phase(DEPOSIT_PHASE)
         upsets.double_in_data(memory, 0, low=USAGE_BITS[0])
         await bench.wait_crossings(WORD_GAP)
+        words.append(counter_words(env, memory))
         after = (await read_counters(env, [counter]))[counter]
         counts.append(after - before)
+
+    # the bad word was rewritten from the other one
+    rewritten = [first == second and first[0] == CLEAN for first, second in words]
     stop_traffic(traffic, triggers, pollers)
     await env.drain(40000)
 
@@ -108,8 +120,10 @@ async def usage_word_double_error(dut):
     report(env, f"double errors in {', '.join(WORD_DEPOSITS)}: UNCORRECTABLE[11] counted {counts}, column "
                 f"{USAGE_COLUMN} admitted {sum(take.decision is Decision.ADMIT for take in later[USAGE_COLUMN])} "
                 f"of {len(later[USAGE_COLUMN])}, column {POOL_COLUMN} refused {len(recounted)} of "
-                f"{len(later[POOL_COLUMN])} in the recounts, {len(answered)} events sent")
+                f"{len(later[POOL_COLUMN])} in the recounts, {len(answered)} events sent, both words clean and equal "
+                f"{WORD_GAP} crossings after each deposit: {rewritten}")
     bench.check(counts == [1] * len(WORD_DEPOSITS), f"UNCORRECTABLE[11] counted {counts}, expected one per word")
+    bench.check(all(rewritten), f"words of the counters after the deposits (status, value): {words}")
     bench.check(later[USAGE_COLUMN] and later[POOL_COLUMN], "no record of the two columns taken")
     bench.check(not other, f"decisions other than the recount refusals: {other[:2]}")
     bench.check(len(answered) >= 2, f"{len(answered)} events after the first upset")
