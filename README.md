@@ -229,7 +229,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | --- | --- |
 | layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
 | formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings) and the trigger order of the queue are proved by k-induction. The entry invariant is proved only to depth 81, which ends before the first release of a crossing that holds a record, so its splice and walk assertions are not yet proved, and the entry proof has no scrubber. No proof bounds the time from a queued trigger to its header, and none covers records between bank and event. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
-| state codewords in one cycle | Admission reports one corrected and one uncorrectable pulse for its 34 counter codewords, so several of them found in the same cycle add one to CORRECTED[11] or UNCORRECTABLE[11] instead of their number. The free-list registers of the banks are counted one by one. `top_quarantine::state_words_same_cycle` (three admission words in one cycle) and `top_admission::usage_counter_double_error` (both words of one usage counter in one cycle) fail on this count in both builds and pass their other checks. |
+| state codewords in one cycle | Admission reports one corrected and one uncorrectable pulse for its 34 counter codewords, so several of them found in the same cycle add one to CORRECTED[11] or UNCORRECTABLE[11] instead of their number. The free-list registers of the banks are counted one by one. `top_quarantine::state_words_same_cycle` (three admission words in one cycle) and `top_admission::usage_counter_double_error` (both words of one usage counter in one cycle) fail on this count in both builds. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a quota change or an audit reload in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
 | unreached RTL | The default arm of the scrubber's rebuild state machine can never be taken, and the default arm of the audit state machine only after an upset of its state. The common unit testbench does not take the coverage switch, so its runs are not measured. |
