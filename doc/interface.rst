@@ -400,7 +400,8 @@ release of a crossing is due when all of the following hold:
 
 * the settle phase (phase 5) of the crossing in which the trigger pointer
   passed it has been reached,
-* four cycles have passed since the previous release started,
+* four cycles have passed since the previous release started, and every
+  splice of the previous release has been accepted by its bank,
 * any copy of the crossing for an event is complete.
 
 Release owns the index in the settle phase and is served first in every cycle
