@@ -274,38 +274,37 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        never changes an output of the trigger queue.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 162 s
+     - 101 s
    * - ``queue_order``
      - Triggers leave the queue in the order they were pushed, each exactly
        once, with the fields they were pushed with.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 25 s
+     - 20 s
    * - ``entry_owner``
      - Every entry is free, in exactly one crossing list, or being read, a
        walk reads every entry of its crossing once, and a list is spliced
        once.
      - abc bmc3
      - bounded, depth 81 from reset
-     - 128 s
+     - 105 s
    * - ``entry_release``
      - The same, from the rise of ``ready``.
      - abc bmc3
      - bounded, depth 50
-     - 406 s
+     - 284 s
    * - ``entry_scrub``
      - The same, with the bank walkers and link upsets, and a scrub
        write-back never overwrites a word written after its scrub read.
      - abc bmc3
      - bounded, depth 33
-     - 187 s
+     - 190 s
    * - ``entry_cycle``
      - One entry is appended, read and spliced within the depth of
        ``entry_release``.
      - smtbmc yices
-     - cover reached at step 48
-     - 91 s
-
+     - cover reached at step 48, within depth 49
+     - 94 s
    * - ``reader_copy``
      - The crossing reader copies a listed record into the event buffer
        once, inside the range of its run descriptor, or flags its column,
@@ -318,21 +317,17 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        once and hands it to the output as it is stored.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 4 s
+     - 3 s
    * - ``header_bound``
      - A closed queue head in front of an idle event builder has its header
        on ``out_data`` after at most 5 cycles with an event credit.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 3 s
+     - 1 s
 
-The run times of the first three tasks were measured with ``make formal`` on
-a shared machine under load, one task at a time. The whole target took 7
-minutes 43 seconds when ``entry_owner`` was its only entry task. The entry
-tasks were timed with the runner of ``make formal`` (``dv/formal/run.py``) on
-the entry tasks alone, two at a time, on the same kind of machine. The three matcher tasks were timed later with the same runner
-(``dv/formal/run.py``, which ``make formal`` calls), two tasks at a time, on a
-shared machine with a layout run in progress.
+The run times were measured with ``make formal FORMAL_JOBS=2``, two tasks at a
+time, on an 8-core machine that was running a layout and simulations at the
+same time. The whole target took 422 s.
 
 Pointer copies
 ~~~~~~~~~~~~~~
