@@ -84,6 +84,12 @@ CASES = [
     ("top_admission", "reserve_at_release"),
     ("top_admission", "usage_word_double_error"),
     ("top_admission", "usage_counter_double_error"),
+    # requests that meet
+    ("top_meet", "config_write_in_phase_7"),
+    ("top_meet", "status_clear_meets_credit_error"),
+    ("top_meet", "counter_cleared_while_counting"),
+    ("top_meet", "credit_return_with_word"),
+    ("top_meet", "readback_queue_full_value"),
 ]
 
 # cases that apply to one build only, with the reason
