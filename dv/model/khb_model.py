@@ -1400,7 +1400,7 @@ class KhbModel:
         return relaxed
 
     def upset(self, time, memory: str, index: int, flipped_bits, slot: int | None = None,
-              miscorrected: bool = False, undetected: bool = False) -> None:
+              miscorrected: bool = False, undetected: bool = False, swept: bool = False) -> None:
         """The testbench flipped ``flipped_bits`` of one word at the end of ``time``.
 
         ``memory`` is ``data<b>``, ``link<b>``, ``list<b>``, ``count``,
@@ -1440,6 +1440,12 @@ class KhbModel:
           is quarantined in the cycle after the register is first read, one
           or two cycles after the deposit, and UNCORRECTABLE[11] counts once.
 
+        With ``swept`` the word is a bank word or free-list register hit in
+        the relink sweep after reset, ahead of the sweep's write to it.  The
+        sweep rewrites a data or link word before anything reads it, so
+        nothing follows.  A free-list register keeps its bits until the last
+        sweep write, so it is counted once and no bank leaves service.
+
         With ``undetected`` the flipped bits leave a valid codeword of other
         data, which no decoder sees.  Only ``free_count<b>`` is supported.
         With the scrubber the accounting audit must then quarantine the bank
@@ -1471,8 +1477,10 @@ class KhbModel:
             return
         if name == "shared_twin":
             name = "shared"
+        if swept and name in ("data", "link"):
+            return
         if name in FREE_LIST_REGISTERS:
-            self._free_list_upset(cycle, name, bank, double, undetected)
+            self._free_list_upset(cycle, name, bank, double, undetected, swept)
             return
         source = sources[name]
         if miscorrected:
@@ -1559,7 +1567,8 @@ class KhbModel:
         for take in self._relax_takes(early, cycle, lambda take: take.column == column, "usage counter upset"):
             self.relaxed_takes.append(take)
 
-    def _free_list_upset(self, cycle: int, name: str, bank: int, double: bool, undetected: bool) -> None:
+    def _free_list_upset(self, cycle: int, name: str, bank: int, double: bool, undetected: bool,
+                         swept: bool = False) -> None:
         if undetected:
             if name != "free_count":
                 raise ValueError(f"an undetected upset of {name} is not modelled")
@@ -1572,7 +1581,7 @@ class KhbModel:
         first = (cycle + SHARED_READ_LAG[0], cycle + SHARED_READ_LAG[1])
         address = ADDRESS_UNCORRECTABLE if double else ADDRESS_CORRECTED
         self.counters[address + 4 * UPSET_COUNTERS].add(first[0], first[1] + COUNTER_LAG)
-        if double:
+        if double and not swept:
             self.quarantine_may |= 1 << bank
             self.quarantine_dues.setdefault(bank, first[1] + 1 + LEAVE_REACH)
 

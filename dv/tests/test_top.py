@@ -90,6 +90,7 @@ CASES = [
     ("top_meet", "counter_cleared_while_counting"),
     ("top_meet", "credit_return_with_word"),
     ("top_meet", "readback_queue_full_value"),
+    ("top_meet", "faults_in_relink_sweep"),
 ]
 
 # cases that apply to one build only, with the reason

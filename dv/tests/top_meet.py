@@ -1,10 +1,13 @@
 import cocotb
 
+from env import Environment, variant_has_scrubber
 from scenario import (
     ADDRESS_CORRECTED,
     ADDRESS_CREDIT_ERRORS,
+    ADDRESS_LATENCY,
     ADDRESS_READBACK,
     ADDRESS_STATUS,
+    ADDRESS_UNCORRECTABLE,
     ADDRESS_WINDOW,
     late_address,
     quota_address,
@@ -12,11 +15,13 @@ from scenario import (
     report,
     started,
 )
-from traffic import random_payload
-from upsets import UPSET_COUNTERS, Upsets
+from traffic import Traffic, TriggerTraffic, random_payload, uniform_rates
+from upsets import UPSET_COUNTERS, Upsets, flip, memory_handle, width
 from words import CHANNEL_EVENT, CHANNEL_SERVICE, NUM_SLOTS, OUTPUT_CREDITS, PHASES, SERVICE_READBACK
 
 QUOTA_RESET = 4096
+NUM_BANKS = 4
+BANK_DEPTH = 1024
 STATUS_CREDIT_ERROR = 1 << 2
 
 
@@ -280,4 +285,62 @@ async def readback_queue_full_value(dut):
     bench.check(replies == wanted, f"readback values {replies}, expected {wanted}")
     report(env, f"{len(requests) - 1} readbacks completed before the queue was full, the held one waited "
                 f"{stalled.wait_cycles} cycles and carried LATE[{column}] = {replies[-1]}")
+    await env.finish()
+
+
+@cocotb.test()
+async def faults_in_relink_sweep(dut):
+    env = Environment(dut, "faults_in_relink_sweep", 60000)
+    bench = env.bench
+    await env.start(wait_ready=False)
+    await bench.wait_until(lambda: bench.origin is not None and not bench.in_reset, 64, "reset released")
+
+    # double errors in the last entries of every bank and in two free-list registers, all ahead of the sweep
+    words = []
+    for bank in range(NUM_BANKS):
+        words += [(f"link{bank}", BANK_DEPTH - 1, (0, 1)), (f"data{bank}", BANK_DEPTH - 1, (0, 1)),
+                  (f"link{bank}", BANK_DEPTH - 2, (3, 9))]
+    registers = [("free_head0", None), ("free_count2", None)]
+    for name, _ in registers:
+        size = width(memory_handle(dut, name, 0))
+        words.append((name, 0, (size - 1, size - 2)))
+
+    def deposit():
+        bench.check(not bench.ready, "ready already high at the deposit")
+        for memory, index, bits in words:
+            flip(memory_handle(dut, memory, index), bits)
+            env.post(bench.cycle, lambda time, memory=memory, index=index, bits=bits:
+                     env.model.upset(time, memory, index, bits, swept=True))
+
+    bench.actions.append(deposit)
+    await env.write(ADDRESS_LATENCY, 8)
+    await env.write(ADDRESS_WINDOW, 2)
+    await bench.wait_ready()
+    cocotb.start_soon(env.poll_status(4))
+
+    # enough records that every bank pops all 1,024 entries, and so reads the link words that were hit
+    traffic = Traffic(env, uniform_rates(5.0))
+    triggers = TriggerTraffic(env, 1 / 8)
+    traffic.start()
+    triggers.start()
+    wanted = NUM_BANKS * BANK_DEPTH + 256
+    await bench.wait_until(lambda: sum(env.columns.taken_count) >= wanted, 1200 * PHASES, f"{wanted} records taken")
+    traffic.stop()
+    triggers.stop()
+    await env.drain(8000)
+
+    refused = sum([(await env.read(refused_address(column))).read_data for column in range(16)])
+    found = {}
+    for source in list(range(2 * NUM_BANKS)) + [UPSET_COUNTERS]:
+        found[source] = (await env.read(ADDRESS_UNCORRECTABLE + 4 * source)).read_data
+    status = (await env.read(ADDRESS_STATUS)).read_data
+    report(env, f"{sum(env.columns.taken_count)} records taken, {refused} refused, {len(env.events.events)} events, "
+                f"UNCORRECTABLE {found}, ever quarantined {env.ever_quarantined:#x}, STATUS {status:#x}, "
+                f"scrubber {variant_has_scrubber()}")
+    bench.check(env.ever_quarantined == 0, f"banks {env.ever_quarantined:#x} quarantined after faults in the sweep")
+    bench.check(all(found[source] == 0 for source in range(2 * NUM_BANKS)),
+                f"bank words hit in the sweep counted uncorrectable: {found}")
+    bench.check(found[UPSET_COUNTERS] == len(registers),
+                f"UNCORRECTABLE[11] = {found[UPSET_COUNTERS]}, expected {len(registers)}, one per register")
+    bench.check(refused == 0, f"{refused} records refused")
     await env.finish()
