@@ -189,47 +189,41 @@ async def counter_cleared_while_counting(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def credit_return_with_word(dut):
-    env = await started(dut, "credit_return_with_word", 30000, latency=8)
+async def credit_trials(env, channel, produce, words):
+    """Returns one credit at offsets from the first word of a request, with the counter at 8 before it.
+
+    ``produce`` starts a request in the given cycle and returns the cycle of its first word, and the request
+    sends ``words`` words on ``channel`` in all.
+    """
     bench = env.bench
-    service = env.receiver.service
-    await bench.wait_crossings(4)
-    bench.check(service.held == OUTPUT_CREDITS, "service credits not all returned")
-    service.withheld = True
+    link = env.receiver.channels[channel]
+    bench.check(link.held == OUTPUT_CREDITS, f"{link.name} credits not all returned")
+    link.withheld = True
 
-    async def readback(cycle):
-        words = len(env.service.words)
-        await write_at(env, ADDRESS_READBACK, ADDRESS_WINDOW, cycle)
-        await bench.wait_until(lambda: len(env.service.words) > words, 200, "readback word")
-        return env.service.words[words][1]
+    # word time on an idle link
+    start = env.crossing_cycle(env.crossings_since_reset(bench.cycle) + 3, 2)
+    delay = await produce(start) - start
+    env.receiver.allow(channel, words)
+    await bench.cycles(24)
+    bench.check(link.held == OUTPUT_CREDITS and link.owed == 0, "calibration credits not returned")
 
-    def restore():
-        # every forced return stood in for the one owed for the reply word
-        service.owed = 0
-        service.held = OUTPUT_CREDITS
-
-    # reply time from the completed write on an idle link
-    start = bench.cycle + 16
-    delay = await readback(start) - start
-    env.receiver.allow(CHANNEL_SERVICE, 1)
-    await bench.cycles(16)
-    bench.check(service.held == OUTPUT_CREDITS and service.owed == 0, "calibration credit not returned")
-
-    # one credit returned at an offset from the cycle of the reply word, with the counter at 8 before it
     results = []
     for offset in (-2, -1, 0, 1, -2, 0):
         before = await settled_read(env, ADDRESS_CREDIT_ERRORS)
-        start = bench.cycle + 16
-        at_cycle(env, start + delay + offset, lambda: env.receiver.force_pulse(CHANNEL_SERVICE))
-        word_cycle = await readback(start)
-        bench.check(word_cycle == start + delay, f"reply word in cycle {word_cycle}, expected {start + delay}")
+        start = env.crossing_cycle(env.crossings_since_reset(bench.cycle) + 3, 2)
+        at_cycle(env, start + delay + offset, lambda: env.receiver.force_pulse(channel))
+        word_cycle = await produce(start)
+        bench.check(word_cycle == start + delay, f"{link.name} word in cycle {word_cycle}, expected {start + delay}")
         dropped = await settled_read(env, ADDRESS_CREDIT_ERRORS) - before
 
-        # a second return on an idle link is dropped exactly when the first was kept
-        at_cycle(env, bench.cycle + 8, lambda: env.receiver.force_pulse(CHANNEL_SERVICE))
+        # as many returns again on an idle link, of which exactly one is dropped when the first return was kept
+        for pulse in range(words):
+            at_cycle(env, bench.cycle + 8 + pulse, lambda: env.receiver.force_pulse(channel))
         probe = await settled_read(env, ADDRESS_CREDIT_ERRORS) - before - dropped
-        restore()
+
+        # the forced returns stood in for those owed for the words
+        link.owed = 0
+        link.held = OUTPUT_CREDITS
         results.append((offset, "dropped" if dropped else "kept"))
         bench.check(dropped + probe == 1, f"return at offset {offset}: {dropped} dropped with the word and {probe} "
                                           f"on the idle link, expected one in all")
@@ -238,8 +232,33 @@ async def credit_return_with_word(dut):
         if offset >= 0:
             bench.check(dropped == 0, f"return {offset} cycles after the word was sent, cycle "
                                       f"{word_cycle + offset}, was dropped")
-    service.withheld = False
-    report(env, f"reply {delay} cycles after the READBACK write, credit return by offset from the word: {results}")
+    link.withheld = False
+    return delay, results
+
+
+@cocotb.test()
+async def credit_return_with_word(dut):
+    env = await started(dut, "credit_return_with_word", 40000, latency=8, window=1)
+    bench = env.bench
+    await bench.wait_crossings(4)
+
+    async def readback(cycle):
+        words = len(env.service.words)
+        await write_at(env, ADDRESS_READBACK, ADDRESS_WINDOW, cycle)
+        await bench.wait_until(lambda: len(env.service.words) > words, 200, "readback word")
+        return env.service.words[words][1]
+
+    async def empty_event(cycle):
+        words = len(env.receiver.event.word_cycles)
+        env.triggers.fire(cycle=cycle)
+        await bench.wait_until(lambda: len(env.receiver.event.word_cycles) >= words + 2, 400, "event words")
+        return env.receiver.event.word_cycles[words]
+
+    # a readback reply, then the header and summary of an event with no records
+    service_delay, service = await credit_trials(env, CHANNEL_SERVICE, readback, 1)
+    event_delay, event = await credit_trials(env, CHANNEL_EVENT, empty_event, 2)
+    report(env, f"credit return by offset from the word: service {service} (reply {service_delay} cycles after "
+                f"the write), event {event} (header {event_delay} cycles after the trigger)")
     await env.finish()
 
 
