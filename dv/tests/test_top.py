@@ -91,6 +91,7 @@ CASES = [
     ("top_meet", "credit_return_with_word"),
     ("top_meet", "readback_queue_full_value"),
     ("top_meet", "faults_in_relink_sweep"),
+    ("top_meet", "last_bank_leaves_while_record_waits"),
 ]
 
 # cases that apply to one build only, with the reason

@@ -22,6 +22,7 @@ from words import CHANNEL_EVENT, CHANNEL_SERVICE, NUM_SLOTS, OUTPUT_CREDITS, PHA
 QUOTA_RESET = 4096
 NUM_BANKS = 4
 BANK_DEPTH = 1024
+ADMISSION_PHASES = (7, 0, 1, 2, 3, 4)
 STATUS_CREDIT_ERROR = 1 << 2
 
 
@@ -362,4 +363,68 @@ async def faults_in_relink_sweep(dut):
     bench.check(found[UPSET_COUNTERS] == len(registers),
                 f"UNCORRECTABLE[11] = {found[UPSET_COUNTERS]}, expected {len(registers)}, one per register")
     bench.check(refused == 0, f"{refused} records refused")
+    await env.finish()
+
+
+@cocotb.test()
+async def last_bank_leaves_while_record_waits(dut):
+    env = await started(dut, "last_bank_leaves_while_record_waits", 40000, latency=100, window=1)
+    bench = env.bench
+    upsets = Upsets(env)
+    cocotb.start_soon(env.poll_status(1))
+    await bench.wait_crossings(4)
+
+    # three banks out by double errors in the check bits of their free-list heads
+    last = NUM_BANKS - 1
+    for bank in range(last):
+        upsets.double_in_check(f"free_head{bank}", 0)
+        await bench.cycles(8)
+    await bench.wait_until(lambda: env.quarantined == (1 << last) - 1, 64, "three banks out of service")
+
+    # every column sends in every crossing, faster than the last bank refills its prefetch
+    takes = []
+    env.columns.take_listeners.append(lambda sent: takes.append(sent.take_cycle))
+    traffic = Traffic(env, [0.0] * 16)
+    for column in range(16):
+        traffic.every_crossing(column, 1)
+    traffic.start()
+    await bench.wait_crossings(2)
+
+    # the last bank goes out once a record has waited through an admission phase
+    deposit = {}
+
+    def watch():
+        cycle = bench.cycle
+        waited = bench.phase_of(cycle - 1) in ADMISSION_PHASES and (not takes or takes[-1] < cycle - 1)
+        if "cycle" not in deposit and waited and env.columns.outstanding():
+            deposit["cycle"] = cycle + 1
+            upsets.double_in_check(f"free_head{last}", 0)
+            bench.cycle_hooks.remove(watch)
+
+    bench.cycle_hooks.append(watch)
+    await bench.wait_until(lambda: "cycle" in deposit, 16 * PHASES, "a record waiting")
+    traffic.stop()
+    await bench.wait_until(env.columns.idle, 64 * PHASES, "records taken")
+    await bench.cycles(16)
+
+    # out of service by the cycle after the register is read, and the waiting record taken at the next admission phase
+    out_by = deposit["cycle"] + 2
+    first_phase = next(cycle for cycle in range(out_by, out_by + PHASES) if bench.phase_of(cycle) in ADMISSION_PHASES)
+    after = [cycle for cycle in takes if cycle >= deposit["cycle"]]
+    refused = 0
+    for column in range(16):
+        refused += (await env.read(refused_address(column))).read_data
+    report(env, f"last bank out by a deposit in cycle {deposit['cycle']} (phase {bench.phase_of(deposit['cycle'])}), "
+                f"next takes in cycles {after[:4]}, {len(after)} taken after it, {refused} refused in all")
+    bench.check(env.quarantined == (1 << NUM_BANKS) - 1, f"STATUS banks {env.quarantined:#x}, expected all out")
+    bench.check(after and after[0] <= first_phase,
+                f"first take after the last bank left service in cycle {after[:1]}, expected by {first_phase}")
+
+    # with no bank in service nothing waits, so every admission phase takes a record until the backlog is gone
+    missed = [cycle for cycle in range(first_phase, after[-1] + 1)
+              if bench.phase_of(cycle) in ADMISSION_PHASES and cycle not in after]
+    bench.check(not missed, f"no take in admission-phase cycles {missed[:4]} with no bank in service")
+    bench.check(refused >= len([cycle for cycle in after if cycle > first_phase]),
+                f"{refused} records refused, fewer than the {len(after)} taken with no bank in service")
+    await env.drain(8000)
     await env.finish()
