@@ -113,9 +113,9 @@ copies.
 | coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,556 of 1,560 (99.7%), branches 655 of 659 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
 | formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (101 s), and the trigger order of the queue (20 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (105 s) and to depth 50 from the rise of `ready` (284 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 33 with the bank walkers and link upsets (190 s) (see known issues); records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 6 s) and the event builder (`builder_send`, 3 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 1 s); 422 s for the target, two tasks at a time | `make formal` |
 | mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
-| clock | 320 MHz in ASAP7 | before placement: worst setup slack +221.3 ps and hold slack +32.1 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
-| three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit, from the previous synthesis) | `make synth` |
-| gate level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | default netlist (111,081 cells, 63 macros) in Icarus 13: `ready` rose 1,025 cycles after reset, and `ready`, `column_credit`, `out_valid`, `out_channel`, `pready` and `pslverr` were known in all 1,539 cycles from the end of reset to 512 cycles after `ready` rose and at their reset values in all 16 reset cycles. The traffic case delivered 11 records in one event of window 2, and its 13 event words, 1 readback reply and 71 APB accesses equal the model | `make gate` |
+| clock | 320 MHz in ASAP7 | before placement: worst setup slack +206.3 ps and hold slack +32.3 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
+| three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: 318 flip-flops, one per bit) | `make synth` |
+| gate level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | default netlist (117,957 cells, 63 macros) in Icarus 13: `ready` rose 1,025 cycles after reset, and `ready`, `column_credit`, `out_valid`, `out_channel`, `pready` and `pslverr` were known in all 1,539 cycles from the end of reset to 512 cycles after `ready` rose and at their reset values in all 16 reset cycles. The traffic case delivered 11 records in one event of window 2, and its 13 event words, 1 readback reply and 71 APB accesses equal the model | `make gate` |
 
 The lite build runs the same loss traffic with 807 single flips in memories only (`top_upset_target::upset_target_lite`).
 Without a scrubber a flip stays in its word until the word is read and rewritten, so flips accumulate in words that
@@ -123,9 +123,9 @@ are never read again. The run shows that every delivered record still equals the
 one word were rewritten by appends before any read, and that at the end the memories hold exactly the flips the test
 left in them (10 single flips).
 
-Synthesis (`make synth`) gives 111,081 cells with 15,708 flip-flops and 63 macros (32 `fakeram_256x64`, 31
-`fakeregfile_128x64`) in the default build. The trigger matcher is the largest unit with 43,059 cells. The lite build
-was last synthesized before the changes of this release, at 99,768 cells.
+Synthesis (`make synth`) gives 117,957 cells with 16,150 flip-flops and 63 macros (32 `fakeram_256x64`, 31
+`fakeregfile_128x64`) in the default build. The trigger matcher is the largest unit with 43,565 cells. The lite build
+has 109,033 cells with 14,537 flip-flops and the same macros.
 
 Walker passes at SCRUB_INTERVAL 0 under the loss traffic take 1,176 cycles (data), 1,584 cycles (link) and 1,404 cycles (index), measured by
 `top_upset_target::upset_target`. With one flip every 200 cycles they give an expected 0.25 meetings of two flips in
@@ -159,11 +159,11 @@ highest id of the table and that list, so an id is never given twice.
 `make pnr` lays out the block with the stock OpenROAD flow for ASAP7, one unit at a time, and
 `syn/pnr/pnr_report.py` then reads the reports of every run and prints one table. Every unit runs
 from the same `syn/pnr/config.mk` and `syn/pnr/khb_pnr.sdc`, and the make variable `KHB_UNIT`
-selects the unit. The full design has 108,707 cells after `make synth`, past the 40,000 cells that
+selects the unit. The full design has 117,957 cells after `make synth`, past the 40,000 cells that
 one layout can take, so the block is laid out unit by unit. A unit whose ports are interfaces is
 laid out through a wrapper in `syn/pnr/` (`khb_<unit>_flat`) that gives each interface signal its
 own port, with the widths and parameters that the unit has in `khb_top`. The four banks are the
-same module, so one bank stands for the four. The trigger matcher has 43,165 cells, so its four
+same module, so one bank stands for the four. The trigger matcher has 43,565 cells, so its four
 sub-units (trigger queue, crossing reader, run table and event builder) are laid out instead, each
 at full size with its own flat ports. The logic that the matcher keeps around them (the trigger
 skid buffer, the event buffer and run descriptor RAMs and the release gate) is not laid out. Every
