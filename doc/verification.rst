@@ -142,11 +142,11 @@ so Verilator counts nothing in it, and the report names it as structural.
 =================================== ================= =================
 runs                                lines             branches
 =================================== ================= =================
-top level, default build            1,549 of 1,560    649 of 659
-top level, lite build               1,352 of 1,374    549 of 566
-unit tests                          1,407 of 1,466    579 of 619
-all runs merged                     1,556 of 1,560    655 of 659
-                                    (99.7%)           (99.4%)
+top level, default build            1,622 of 1,633    679 of 689
+top level, lite build               1,430 of 1,447    583 of 596
+unit tests                          1,541 of 1,589    641 of 675
+all runs merged                     1,629 of 1,633    685 of 689
+                                    (99.8%)           (99.4%)
 =================================== ================= =================
 
 Every unit reaches 100% of its lines and branches except these:
@@ -154,7 +154,7 @@ Every unit reaches 100% of its lines and branches except these:
 =========== =============== =============== ==================================================
 unit        lines           branches        not reached
 =========== =============== =============== ==================================================
-bank        255 of 256      92 of 93        a free-list pop, one cycle after its issue, on the
+bank        260 of 261      96 of 97        a free-list pop, one cycle after its issue, on the
                                             free-list tail while a splice writes the tail's
                                             link
 common      70 of 70        38 of 39        the X that the 1R1W model returns when its ports
@@ -224,8 +224,8 @@ from a reload that no lost column count explains.
 ``no_reload_without_lost_counts`` and no other assertion.
 
 An instrumented run takes about as long as a plain one, because the
-simulations spend most of their time in the Python testbench. The 62
-top-level simulations took 1,670 s instrumented and 2,157 s plain on a shared
+simulations spend most of their time in the Python testbench. When the suite
+had 62 top-level simulations, they took 1,670 s instrumented and 2,157 s plain on a shared
 machine whose load varied by more than that. ``make test``
 followed by ``make coverage-report`` therefore gives the test results and the
 coverage report from one run of the suite.

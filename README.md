@@ -90,9 +90,10 @@ The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make elab`, `
 `make pnr` and `make formal-elab` run outside CI because they belong to the release sign-off and take from minutes
 (synthesis, gate level) to hours (layout).
 
-`.ci/run` took 1,583 s on an 8-core machine, not counting the pip install: `make formal` 582 s with one proof at a
-time, `make mutants` 587 s, `make test` 367 s, and lint, elab and the coverage report under a minute together. CI now
-runs two proofs at a time (`make formal FORMAL_JOBS=2`), which took 377 s on its own on the same machine.
+`.ci/run` took 1,889 s in a clean clone on an 8-core machine that was running a layout, synthesis and other
+simulations at the same time, not counting the pip install: `make formal FORMAL_JOBS=2` 558 s, `make mutants`
+727 s, `make test` 561 s (312 tests), and lint, elab and the coverage report 43 s together. The mutants and the
+proofs take most of the time, and running them with more jobs on a machine of their own is what would cut it.
 
 ## Measured results
 
@@ -110,7 +111,7 @@ copies.
 | upsets | one flip every 200 cycles in buffer words, index entries or one pointer copy changes no delivered record | 793 single flips over 20,000 crossings of the loss traffic (data 220, link 219, index 284, pointer copies 70): all 514 events and 2,083 records equal to the model, no event flagged, UNCORRECTABLE 0, no two flips met in one word (0.25 expected per run) | `top_upset_target::upset_target` |
 | double errors | every injected double error is flagged | data, link, list, column-count and drop-mask double errors in both builds: every one that reaches an event is flagged in its record word or summary and counted, none is delivered as a clean wrong record | `top_upset_target::double_errors` |
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
-| coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,556 of 1,560 (99.7%), branches 655 of 659 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
+| coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,629 of 1,633 (99.8%), branches 685 of 689 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
 | formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (101 s), and the trigger order of the queue (20 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (105 s) and to depth 50 from the rise of `ready` (284 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 33 with the bank walkers and link upsets (190 s) (see known issues); records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 6 s) and the event builder (`builder_send`, 3 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 1 s); 422 s for the target, two tasks at a time | `make formal` |
 | mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
 | clock | 320 MHz in ASAP7 | before placement: worst setup slack +206.3 ps and hold slack +32.3 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
