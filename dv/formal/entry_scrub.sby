@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 900
-depth 33
+depth 50
 
 [engines]
 abc bmc3
@@ -22,8 +22,10 @@ select -assert-count 1 w:u_harness.ready a:init=1'1 %i
 select -assert-count 1 w:ready_previous a:init=1'0 %i
 # free ram words for record data, column counts and drop masks, which steer no entry
 cutpoint w:u_harness.u_index.count_word w:u_harness.u_index.drop_word w:u_harness.g_bank*.u_bank.data_read_codeword
-# link words as read, rebuilt by the wrapper with single upsets
-cutpoint w:u_harness.g_bank*.u_bank.link_read_codeword
+# a single upset in any link word read, which the decoder corrects to the stored word
+cutpoint w:u_harness.g_bank*.u_bank.link_decode_corrected
+# link ram enable, rebuilt by the wrapper without the scrub write-back
+cutpoint w:u_harness.g_bank*.u_bank.link_enable
 
 [files]
 ../../rtl/common/khb_pkg.sv

@@ -6,8 +6,7 @@ module khb_entry_proof
     localparam int RUN_POINTER_W = RUN_INDEX_W + 1,
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int RUN_SLOTS = 4,
-    localparam int RUN_SLOT_W = $clog2(RUN_SLOTS),
-    localparam int LINK_CODE_W = LINK_W + secded_check_width(LINK_W)
+    localparam int RUN_SLOT_W = $clog2(RUN_SLOTS)
 ) (
     input logic clk,
     input logic record_valid,
@@ -17,9 +16,6 @@ module khb_entry_proof
     // a trigger asks for a run of one crossing
     input logic create_valid,
     input logic [CROSSING_W-1:0] create_crossing,
-
-    // link upsets, used with SCRUB only
-    input logic [NUM_BANKS-1:0][LINK_CODE_W-1:0] link_flip,
 
     // entry followed by the ghost, fixed at reset
     input logic [ BANK_W-1:0] tracked_bank_choice,
@@ -230,69 +226,22 @@ module khb_entry_proof
   assign copy_crossing  = run_crossing[copy_run[RUN_SLOT_W-1:0]];
   assign release_ready  = !(copy_pending && copy_crossing == expiry_ptr);
 
-  // single upsets in link words
-  // The task cuts the read word of each link ram. It is rebuilt here from a copy of the ram, with
-  // at most one bit flipped on a read by the link walker, so that the walker finds corrected
-  // words and writes them back.
+  // link ram without write-backs
+  // The task cuts the enable of each link ram, and it is rebuilt here without the write-back of
+  // the scrub pipeline. scrub_writeback and bank_ports prove that a write-back rewrites the
+  // codeword already stored, so leaving it out keeps the ram contents, and the read register
+  // keeps its value in a write cycle anyway. This keeps the unrolled proof from carrying every
+  // stored link word through the scrub pipeline.
   if (SCRUB) begin : g_scrub
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-      logic [LINK_CODE_W-1:0] shadow_memory[BANK_DEPTH];
-      logic [LINK_CODE_W-1:0] shadow_read;
-      logic link_scrub_read;
-
-      always_ff @(posedge clk) begin
-        if (u_harness.g_bank[bank].u_bank.link_enable) begin
-          if (u_harness.g_bank[bank].u_bank.link_write) begin
-            shadow_memory[u_harness.g_bank[bank].u_bank.link_address] <=
-                u_harness.g_bank[bank].u_bank.link_write_codeword;
-          end else begin
-            shadow_read <= shadow_memory[u_harness.g_bank[bank].u_bank.link_address];
-          end
-        end
-      end
-
-      assign link_scrub_read = u_harness.g_bank[bank].u_bank.link1_scrub;
-
       always_comb begin
-        assume ($countones(link_flip[bank]) <= 1);
-        assume (link_flip[bank] == '0 || link_scrub_read);
-        assume (u_harness.g_bank[bank].u_bank.link_read_codeword ==
-                (shadow_read ^ link_flip[bank]));
-      end
-
-      // words written by anyone but the walkers since their last scrub read
-      logic data_dirty[BANK_DEPTH];
-      logic link_dirty[BANK_DEPTH];
-      logic data_writeback;
-      logic link_writeback;
-      logic [ENTRY_W-1:0] data_address;
-      logic [ENTRY_W-1:0] link_address;
-
-      assign data_writeback = u_harness.g_bank[bank].u_bank.writeback_data_grant;
-      assign link_writeback = u_harness.g_bank[bank].u_bank.writeback_link_grant;
-      assign data_address   = u_harness.g_bank[bank].u_bank.data_write_address;
-      assign link_address   = u_harness.g_bank[bank].u_bank.link_write_address;
-
-      always_ff @(posedge clk) begin
-        if (u_harness.g_bank[bank].u_bank.scrub_data_grant) begin
-          data_dirty[u_harness.g_bank[bank].u_bank.scrub_data_entry] <= 1'b0;
-        end
-        if (u_harness.g_bank[bank].u_bank.scrub_link_grant) begin
-          link_dirty[u_harness.g_bank[bank].u_bank.scrub_link_entry] <= 1'b0;
-        end
-        if (u_harness.g_bank[bank].u_bank.data_write && !data_writeback) begin
-          data_dirty[data_address] <= 1'b1;
-        end
-        if (u_harness.g_bank[bank].u_bank.link_write && !link_writeback) begin
-          link_dirty[link_address] <= 1'b1;
-        end
-      end
-
-      always_comb begin
-        if (initialized && rst_n) begin
-          assert (!data_writeback || !data_dirty[data_address]);
-          assert (!link_writeback || !link_dirty[link_address]);
-        end
+        assume (u_harness.g_bank[bank].u_bank.link_enable ==
+                (u_harness.g_bank[bank].u_bank.splice_link_write ||
+                 u_harness.g_bank[bank].u_bank.append_grant ||
+                 u_harness.g_bank[bank].u_bank.read_grant ||
+                 u_harness.g_bank[bank].u_bank.pop_grant ||
+                 u_harness.g_bank[bank].u_bank.sweep_grant ||
+                 u_harness.g_bank[bank].u_bank.scrub_link_grant));
       end
     end
   end
