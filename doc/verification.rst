@@ -294,11 +294,24 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - bounded, depth 50
      - 284 s
    * - ``entry_scrub``
-     - The same, with the bank walkers and link upsets, and a scrub
-       write-back never overwrites a word written after its scrub read.
+     - The same, from the rise of ``ready``, with the data and link walkers
+       of both banks and single upsets in link words.
      - abc bmc3
-     - bounded, depth 33
-     - 190 s
+     - bounded, depth 50
+     - 492 s
+   * - ``scrub_writeback``
+     - A write-back of the data or link scrub pipeline never changes the
+       value stored in its word.
+     - abc pdr
+     - proved, unbounded
+     - 34 s
+   * - ``bank_ports``
+     - Each scrub pipeline of the bank sees every write of its RAM port, is
+       granted only a read of its own word in a free cycle, writes back only
+       in a free cycle, and gets the decoded word of its own read.
+     - smtbmc boolector
+     - proved, k-induction of length 3
+     - 2 s
    * - ``entry_cycle``
      - One entry is appended, read and spliced within the depth of
        ``entry_release``.
@@ -505,8 +518,8 @@ exactly once has no simulation twin.
 
 Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
 ``entry_release`` and ``entry_scrub`` start in the cycle at which ``ready``
-rises, and ``entry_scrub`` also turns on the walkers and puts upsets in link
-words. The cover task ``entry_cycle`` starts there too and shows that the
+rises, and ``entry_scrub`` also turns on the walkers and reports single upsets
+on link reads. The cover task ``entry_cycle`` starts there too and shows that the
 depth of ``entry_release`` takes in a full write-to-release cycle. The depths
 and run times are in the table above.
 
@@ -556,15 +569,45 @@ The walkers of ``entry_scrub`` run at the fastest rate (interval 0, the reset
 value), so the data and link ports of each bank are scrubbed in every idle
 cycle. The bank writes back only a scrubbed word that decoded as corrected.
 The data words read are free values already (see below), so data scrubs write
-back. For the link words the task cuts the read word of each link RAM, and
-the wrapper rebuilds it from its own copy of the RAM, with at most one bit
-flipped when the link walker reads it. Link scrubs therefore read corrected
-words and write them back, also when another client has written the same word
-since the scrub read it, in which case the bank must drop the write-back. For
-each bank the wrapper marks a word when a client other than the walkers
-writes it and clears the mark at a scrub read of the word. It asserts that a data or link
-write-back never writes a marked word, as ``no_write_back_over_newer_data``
-and ``no_write_back_over_newer_link`` of the bank checker do in simulation.
+back. For the link words the task cuts the corrected flag of each link
+decoder, so any link read, by a scrub, a pop or a walk, may report a single
+upset that the decoder has corrected. The decoded word stays the stored one,
+which is what the decoder returns for a single flip in any of its bits (the
+unit test of the decoder tries every position). Link scrubs therefore write
+back, also when another client has written the same word since the scrub
+read it, in which case the bank must drop the write-back.
+
+Whether a write-back is right is proved apart from the entry invariant and
+without a bound, in two steps. ``scrub_writeback`` runs on the scrub pipeline
+(``khb_bank_scrub``) of each port width with free inputs. Other writes of any
+word come at any time, in cycles in which the port is not free, and the
+write-back and the scrub read take only free cycles. A read answers two cycles
+after its grant with the value stored at the grant unless it is flagged as
+uncorrectable, and all other read data are free. The harness follows one word
+chosen at reset, keeps its stored value, and asserts that a write-back to that
+word writes exactly that value. ``bank_ports`` runs on ``khb_bank`` with every
+client input free and asserts that each scrub pipeline gets exactly these
+inputs from its RAM port: every RAM write and its address, a scrub grant only
+in a free cycle and as a read of the scrubbed word, a write-back only in a
+free cycle with the codeword of its value, no other write in a free cycle, and
+in the second stage the word, corrected flag and uncorrectable flag of its own
+read, decoded. Every write of a link or data word goes through the encoder, so
+a write-back stores the codeword that the word already holds.
+``no_write_back_over_newer_data`` and ``no_write_back_over_newer_link`` of
+the bank checker are the simulation twins of ``scrub_writeback``, and the
+assertions of ``bank_ports`` have none.
+
+``entry_scrub`` uses this result. The task cuts the enable of each link RAM,
+and the wrapper drives it as the bank does, but without the write-back of the
+link scrub pipeline. A write-back cycle then leaves the RAM as it was, which
+is what the two proofs above show that the write-back does, and the read
+register of the RAM keeps its value in a write cycle in either case. Without
+this step the unrolled proof carries every stored link word through the scrub
+pipeline and back, and a run of it took 203 s to reach frame 32, against
+24 s with this step. The bank
+still takes the write-back cycles, so the walkers still change the timing of
+every port.
+
 The index walker, the accounting audit, quarantine and the rebuild sweep are
 not in the harness.
 
@@ -585,9 +628,13 @@ The unrolled design is cut down as follows to reach its depth:
 - The read words of the index column-count and drop-mask memories and of the
   bank data memories are free values in every cycle (Yosys ``cutpoint``).
   This only adds behaviour, so it cannot hide a failure.
-- In ``entry_scrub`` a link word read by the walker carries a free flip of
-  at most one bit. This adds behaviour. Pops and walks read the stored word,
-  and no double upset is injected.
+- In ``entry_scrub`` the corrected flag of every link read is free, and the
+  word read stays the stored one. This adds behaviour. No double upset is
+  injected, and no upset is kept in a stored word.
+- In ``entry_scrub`` the link RAM ignores the write-back cycles of the link
+  scrub pipeline. This neither adds nor removes behaviour as long as a
+  write-back rewrites the stored codeword, which ``scrub_writeback`` and
+  ``bank_ports`` prove.
 - Undefined values in the netlist are read as zero (``setundef -zero``)
   instead of as free values. This removes behaviour, so a fault that shows
   only through an undefined value can be missed.
@@ -604,9 +651,10 @@ What the proofs leave out
   The invariant has no induction proof.
 - A crossing list never holds more than one entry in a bank, so a walk past
   the first entry of a list and the splice of a longer list are not proved.
-- ``entry_scrub`` reaches 33 cycles after ``ready`` rises, which ends
-  before the first walk and release splice, so its write-backs meet appends
-  and pops but no walk, splice or relink sweep.
+- ``entry_scrub`` reaches 50 cycles after ``ready`` rises, the same depth as
+  ``entry_release``, so its scrubs meet appends, pops, one walk and one
+  release splice of each list, but no relink sweep. It rests on
+  ``scrub_writeback`` and ``bank_ports`` for the contents of the link RAM.
 - The entry proofs have no index walker, audit, quarantine or rebuild sweep,
   no upsets in data, index or register words, and no double upsets.
 - The full-size banks, 512 index slots, 500-crossing latency and the
@@ -727,13 +775,23 @@ statements, so that the trace reaches a property assertion.
        the bank splices the list twice
      - splice of a list that names the entry while it is not listed, step 48
    * - ``entry_scrub``
-     - the bank's scrub pipeline misses a write to the scrubbed word in its
-       second stage
-     - data write-back over a newer word, step 19
-   * - ``entry_scrub``
+     - a link scrub result in the second stage counts as a pop, so the free
+       list takes its head from the scrubbed word
+     - pop of the entry while it is listed, step 19
+   * - ``scrub_writeback``
+     - the scrub pipeline misses a write to the scrubbed word in its second
+       stage
+     - write-back of the stored value, step 4
+   * - ``scrub_writeback``
+     - a write to the second queue entry's word is lost when that entry moves
+       to the head of the queue
+     - write-back of the stored value, step 6
+   * - ``bank_ports``
      - the link scrub pipeline sees only splice writes, not appends
-     - link write-back over a newer word, step 20
-
+     - every RAM write seen by the pipeline, step 1
+   * - ``bank_ports``
+     - a link scrub can be granted in the cycle of a write-back
+     - STEP_F4
    * - ``reader_copy``
      - a response updates the walk of the issuing run without a check of its
        run parity

@@ -258,6 +258,8 @@ module khb_entry_proof
   logic [NUM_BANKS-1:0] sweeping;
   logic [NUM_BANKS-1:0] read_valid;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] read_entry;
+  logic [NUM_BANKS-1:0] writeback_grant;
+  logic [NUM_BANKS-1:0][ENTRY_W-1:0] writeback_entry;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign append_valid[bank] = u_harness.bank_bus[bank].append_valid;
@@ -271,6 +273,8 @@ module khb_entry_proof
     assign sweeping[bank] = u_harness.bank_bus[bank].sweeping;
     assign read_valid[bank] = u_harness.bank_read_valid[bank];
     assign read_entry[bank] = u_harness.bank_read_entry[bank];
+    assign writeback_grant[bank] = u_harness.g_bank[bank].u_bank.writeback_link_grant;
+    assign writeback_entry[bank] = u_harness.g_bank[bank].u_bank.writeback_link_entry;
   end
 
   logic tracked_append;
@@ -355,6 +359,29 @@ module khb_entry_proof
   always_comb begin
     if (initialized && rst_n) begin
       cover (tracked_splice && was_read);
+    end
+  end
+
+  // the same cycle with a link write-back of the followed entry while it is listed
+  if (SCRUB) begin : g_scrub_cover
+    logic writeback_seen;
+    logic tracked_writeback;
+
+    assign tracked_writeback = listed && writeback_grant[tracked_bank] &&
+        writeback_entry[tracked_bank] == tracked_entry;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || tracked_append) begin
+        writeback_seen <= 1'b0;
+      end else if (tracked_writeback) begin
+        writeback_seen <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (initialized && rst_n) begin
+        cover (tracked_splice && was_read && writeback_seen);
+      end
     end
   end
 
