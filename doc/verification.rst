@@ -274,57 +274,63 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        never changes an output of the trigger queue.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 101 s
+     - 142 s
    * - ``queue_order``
      - Triggers leave the queue in the order they were pushed, each exactly
        once, with the fields they were pushed with.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 20 s
+     - 25 s
    * - ``entry_owner``
      - Every entry is free, in exactly one crossing list, or being read, a
        walk reads every entry of its crossing once, and a list is spliced
        once.
      - abc bmc3
      - bounded, depth 81 from reset
-     - 105 s
+     - 156 s
    * - ``entry_release``
      - The same, from the rise of ``ready``.
      - abc bmc3
      - bounded, depth 50
-     - 284 s
+     - 354 s
    * - ``entry_scrub``
      - The same, from the rise of ``ready``, with the data and link walkers
        of both banks and single upsets in link words.
      - abc bmc3
      - bounded, depth 50
-     - 492 s
+     - 370 s
+   * - ``entry_cycle``
+     - One entry is appended, read and spliced within the depth of
+       ``entry_release``.
+     - smtbmc yices
+     - cover reached at step 48, within depth 49
+     - 97 s
+   * - ``entry_scrub_cycle``
+     - The same cycle with the walkers of ``entry_scrub``, with a link
+       write-back of the entry's word while it is listed.
+     - smtbmc yices
+     - cover reached at step 48, within depth 49
+     - 114 s
    * - ``scrub_writeback``
      - A write-back of the data or link scrub pipeline never changes the
        value stored in its word.
      - abc pdr
      - proved, unbounded
-     - 34 s
+     - 25 s
    * - ``bank_ports``
      - Each scrub pipeline of the bank sees every write of its RAM port, is
        granted only a read of its own word in a free cycle, writes back only
        in a free cycle, and gets the decoded word of its own read.
      - smtbmc boolector
      - proved, k-induction of length 3
-     - 2 s
-   * - ``entry_cycle``
-     - One entry is appended, read and spliced within the depth of
-       ``entry_release``.
-     - smtbmc yices
-     - cover reached at step 48, within depth 49
-     - 94 s
+     - 3 s
    * - ``reader_copy``
      - The crossing reader copies a listed record into the event buffer
        once, inside the range of its run descriptor, or flags its column,
        and a walk reads no entry past the list count or off the links.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 6 s
+     - 7 s
    * - ``builder_send``
      - Every event whose window covers a run reads each record of that run
        once and hands it to the output as it is stored.
@@ -336,11 +342,11 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        on ``out_data`` after at most 5 cycles with an event credit.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 1 s
+     - 2 s
 
 The run times were measured with ``make formal FORMAL_JOBS=2``, two tasks at a
 time, on an 8-core machine that was running a layout and simulations at the
-same time. The whole target took 422 s.
+same time. The whole target took 699 s.
 
 Pointer copies
 ~~~~~~~~~~~~~~
@@ -519,8 +525,9 @@ exactly once has no simulation twin.
 Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
 ``entry_release`` and ``entry_scrub`` start in the cycle at which ``ready``
 rises, and ``entry_scrub`` also turns on the walkers and reports single upsets
-on link reads. The cover task ``entry_cycle`` starts there too and shows that the
-depth of ``entry_release`` takes in a full write-to-release cycle. The depths
+on link reads. The cover tasks ``entry_cycle`` and ``entry_scrub_cycle`` start
+there too and show that the depths of ``entry_release`` and ``entry_scrub``
+take in a full write-to-release cycle. The depths
 and run times are in the table above.
 
 Start at ready
@@ -530,7 +537,7 @@ Start at ready
 sweep and the index has cleared its 32 slots. Until then the wrapper passes
 no record, run request or walker request to the harness, so no control state
 in that cycle depends on the inputs. ``entry_release``, ``entry_scrub``
-and ``entry_cycle`` start from that state, and each run derives it again. The
+and the two cover tasks start from that state, and each run derives it again. The
 task script simulates the 34 cycles from reset with Yosys ``sim``, every
 input unknown (x), and writes the state reached as the initial state
 (``sim -w``). Clock enables are first turned into multiplexers
@@ -557,7 +564,11 @@ since its append, is reached 48 cycles after ``ready`` rises. The entry is
 appended after 9 cycles, read by the walk of its crossing after 41 and
 spliced after 48. A depth of 50 from the rise of ``ready``
 therefore includes a full write-to-release cycle, and ``entry_cycle`` fails
-if the harness stops reaching one within 49 steps. The reuse of a released
+if the harness stops reaching one within 49 steps. ``entry_scrub_cycle`` runs
+the same with the walkers and cut-downs of ``entry_scrub``. The walkers take
+only free cycles, so the entry is again spliced after 48 cycles, and the cover
+also asks for a link write-back of the entry's word between its append and its
+splice. The reuse of a released
 entry is not reached. A spliced entry joins the tail of its bank's free list
 behind every other free entry, and at two records per crossing it would be
 popped again about 14 crossings later.
@@ -605,8 +616,8 @@ register of the RAM keeps its value in a write cycle in either case. Without
 this step the unrolled proof carries every stored link word through the scrub
 pipeline and back, and a run of it took 203 s to reach frame 32, against
 24 s with this step. The bank
-still takes the write-back cycles, so the walkers still change the timing of
-every port.
+still grants the walker reads and the write-back cycles, so the scrub
+pipelines, the second read stage and the port grants run as in the design.
 
 The index walker, the accounting audit, quarantine and the rebuild sweep are
 not in the harness.
@@ -657,6 +668,9 @@ What the proofs leave out
   ``scrub_writeback`` and ``bank_ports`` for the contents of the link RAM.
 - The entry proofs have no index walker, audit, quarantine or rebuild sweep,
   no upsets in data, index or register words, and no double upsets.
+- ``scrub_writeback`` takes a read word that is not flagged as uncorrectable
+  to be the stored value, so it holds for single upsets. A multi-bit upset
+  that the decoder miscorrects is written back as decoded.
 - The full-size banks, 512 index slots, 500-crossing latency and the
   256-entry event buffer are not proved. The entry and list logic depends on
   these sizes only through widths.
@@ -742,6 +756,10 @@ task that starts at ``ready`` counts from the rise of ``ready``. For the three m
 proofs the task failed in its induction step, and the step given is that of a
 bounded run of the same copy with the helper invariants turned into cover
 statements, so that the trace reaches a property assertion.
+The second fault of ``bank_ports`` also failed in the induction step. No
+bounded step is given for it, because a write-back needs a word that decodes
+as corrected, and the bank holds none after its relink sweep unless an upset
+puts one there.
 
 .. list-table::
    :header-rows: 1
@@ -791,7 +809,7 @@ statements, so that the trace reaches a property assertion.
      - every RAM write seen by the pipeline, step 1
    * - ``bank_ports``
      - a link scrub can be granted in the cycle of a write-back
-     - STEP_F4
+     - scrub grant as a read of its own word in a free cycle, induction step
    * - ``reader_copy``
      - a response updates the walk of the issuing run without a check of its
        run parity

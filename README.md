@@ -111,7 +111,7 @@ copies.
 | double errors | every injected double error is flagged | data, link, list, column-count and drop-mask double errors in both builds: every one that reaches an event is flagged in its record word or summary and counted, none is delivered as a clean wrong record | `top_upset_target::double_errors` |
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
 | coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,556 of 1,560 (99.7%), branches 655 of 659 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
-| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (101 s), and the trigger order of the queue (20 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (105 s) and to depth 50 from the rise of `ready` (284 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 33 with the bank walkers and link upsets (190 s) (see known issues); records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 6 s) and the event builder (`builder_send`, 3 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 1 s); 422 s for the target, two tasks at a time | `make formal` |
+| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (142 s), and the trigger order of the queue (25 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (156 s) and to depth 50 from the rise of `ready` (354 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 50 with the bank walkers and single link upsets (370 s), with a write-to-release cycle and a link write-back of the entry covered at step 48 (see known issues); a scrub write-back never changes the stored word, proved without a bound on the scrub pipeline (`scrub_writeback`, 25 s) and its bank ports (`bank_ports`, k-induction of length 3, 3 s); records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 7 s) and the event builder (`builder_send`, 3 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 2 s); 699 s for the target, two tasks at a time | `make formal` |
 | mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
 | clock | 320 MHz in ASAP7 | before placement: worst setup slack +221.3 ps and hold slack +32.1 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: one per bit, from the previous synthesis) | `make synth` |
@@ -228,7 +228,7 @@ its eight macros, and each of the other units took 6 to 9 minutes.
 | item | state |
 | --- | --- |
 | layout | `make pnr` passes for five of fourteen layout units (bank, timebase, output, service, release). The bank was laid out before this release's bank changes and must run again. The admission run was stopped in detailed routing, with +9.9 ps setup slack at WC after global routing on `audit_reload_column` into the shared count. The index, ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
-| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings), the trigger order of the queue, the records between bank and event and the header bound are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. The harness never builds a crossing list of more than one entry in a bank, and the task with the bank walkers and link upsets reaches 33 cycles after `ready`, before the first walk or splice. The entry proofs have no index walker, audit, quarantine or rebuild. The matcher proofs take the crossing reader and the event builder one at a time, without the run table, and the header bound starts at a closed queue head in front of an idle builder. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
+| formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings), the trigger order of the queue, the records between bank and event and the header bound are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. The harness never builds a crossing list of more than one entry in a bank. The task with the bank walkers reaches the same 50 cycles after `ready` with the scrub write-backs left out of its link RAMs, which two unbounded proofs justify by showing that a write-back rewrites the stored word. Those two proofs hold for single upsets only. The entry proofs have no index walker, audit, quarantine or rebuild. The matcher proofs take the crossing reader and the event builder one at a time, without the run table, and the header bound starts at a closed queue head in front of an idle builder. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a quota change or an audit reload in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
 | quarantined free-list registers | A double error in a free-list register of a bank that is already quarantined is not counted in UNCORRECTABLE[11]. The bank takes no records and its free list is rebuilt by the relink sweep, so no record is affected. No test deposits one. |
