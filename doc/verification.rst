@@ -324,6 +324,12 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - smtbmc boolector
      - proved, k-induction of length 3
      - 3 s
+   * - ``secded_upset``
+     - A single flip in any bit of a data or link codeword decodes to the
+       stored word, flagged as corrected and not as uncorrectable.
+     - smtbmc yices
+     - proved, k-induction of length 1
+     - 4 s
    * - ``reader_copy``
      - The crossing reader copies a listed record into the event buffer
        once, inside the range of its run descriptor, or flags its column,
@@ -346,7 +352,8 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
 
 The run times were measured with ``make formal FORMAL_JOBS=2``, two tasks at a
 time, on an 8-core machine that was running a layout and simulations at the
-same time. The whole target took 699 s.
+same time. The whole target took 699 s. ``secded_upset`` was added after
+that run, and its time is from a run of that task alone.
 
 Pointer copies
 ~~~~~~~~~~~~~~
@@ -583,8 +590,8 @@ The data words read are free values already (see below), so data scrubs write
 back. For the link words the task cuts the corrected flag of each link
 decoder, so any link read, by a scrub, a pop or a walk, may report a single
 upset that the decoder has corrected. The decoded word stays the stored one,
-which is what the decoder returns for a single flip in any of its bits (the
-unit test of the decoder tries every position). Link scrubs therefore write
+which is what the decoder returns for a single flip in any of its bits
+(``secded_upset``). Link scrubs therefore write
 back, also when another client has written the same word since the scrub
 read it, in which case the bank must drop the write-back.
 
@@ -603,7 +610,10 @@ in a free cycle and as a read of the scrubbed word, a write-back only in a
 free cycle with the codeword of its value, no other write in a free cycle, and
 in the second stage the word, corrected flag and uncorrectable flag of its own
 read, decoded. Every write of a link or data word goes through the encoder, so
-a write-back stores the codeword that the word already holds.
+a write-back stores the codeword that the word already holds. ``secded_upset``
+proves at the proof widths that a single flip in any bit of such a codeword
+decodes to the stored word, which is what ``scrub_writeback`` takes a read to
+return.
 ``no_write_back_over_newer_data`` and ``no_write_back_over_newer_link`` of
 the bank checker are the simulation twins of ``scrub_writeback``, and the
 assertions of ``bank_ports`` have none.
@@ -669,7 +679,8 @@ What the proofs leave out
 - The entry proofs have no index walker, audit, quarantine or rebuild sweep,
   no upsets in data, index or register words, and no double upsets.
 - ``scrub_writeback`` takes a read word that is not flagged as uncorrectable
-  to be the stored value, so it holds for single upsets. A multi-bit upset
+  to be the stored value, which ``secded_upset`` proves for single upsets
+  only. A multi-bit upset
   that the decoder miscorrects is written back as decoded.
 - The full-size banks, 512 index slots, 500-crossing latency and the
   256-entry event buffer are not proved. The entry and list logic depends on
@@ -804,6 +815,9 @@ puts one there.
      - a write to the second queue entry's word is lost when that entry moves
        to the head of the queue
      - write-back of the stored value, step 6
+   * - ``secded_upset``
+     - the decoder flags only flips of data bits as corrected
+     - single flip decoded and flagged, step 0
    * - ``bank_ports``
      - the link scrub pipeline sees only splice writes, not appends
      - every RAM write seen by the pipeline, step 1
