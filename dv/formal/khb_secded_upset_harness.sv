@@ -5,7 +5,6 @@ module khb_secded_upset_harness
     localparam int MAX_W = RECORD_W,
     localparam int MAX_CODE_W = MAX_W + secded_check_width(MAX_W)
 ) (
-    input logic clk,
     input logic [PORTS-1:0][MAX_W-1:0] value,
     input logic [PORTS-1:0][MAX_CODE_W-1:0] flip
 );
