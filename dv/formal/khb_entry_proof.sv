@@ -227,11 +227,10 @@ module khb_entry_proof
   assign release_ready  = !(copy_pending && copy_crossing == expiry_ptr);
 
   // link ram without write-backs
-  // The task cuts the enable of each link ram, and it is rebuilt here without the write-back of
-  // the scrub pipeline. scrub_writeback and bank_ports prove that a write-back rewrites the
-  // codeword already stored, so leaving it out keeps the ram contents, and the read register
-  // keeps its value in a write cycle anyway. This keeps the unrolled proof from carrying every
-  // stored link word through the scrub pipeline.
+  // The task cuts the enable of each link ram and it is rebuilt here without the write-back
+  // cycles, because carrying every stored word through the scrub pipeline stalls the unrolled
+  // proof. scrub_writeback, bank_ports and secded_upset prove that a write-back rewrites the
+  // stored codeword, and the read register keeps its value in a write cycle anyway.
   if (SCRUB) begin : g_scrub
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       always_comb begin
