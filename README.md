@@ -112,7 +112,7 @@ copies.
 | double errors | every injected double error is flagged | data, link, list, column-count and drop-mask double errors in both builds: every one that reaches an event is flagged in its record word or summary and counted, none is delivered as a clean wrong record | `top_upset_target::double_errors` |
 | pointer copies | one corrupted pointer copy never changes the output | 1,024 wrong values in one copy of the phase and the three pointers (402 in phase 7) and 290 in trigger-queue binding copies: output equal to the model, POINTER_DISAGREEMENTS 1,024 and CORRECTED[10] 290, as specified | `top_pointers::pointer_copies` |
 | coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,629 of 1,633 (99.8%), branches 685 of 689 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
-| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (142 s), and the trigger order of the queue (25 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (156 s) and to depth 50 from the rise of `ready` (354 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 50 with the bank walkers and single link upsets (370 s), with a write-to-release cycle and a link write-back of the entry covered at step 48 (see known issues); a scrub write-back never changes the stored word, proved without a bound on the scrub pipeline (`scrub_writeback`, 25 s), its bank ports (`bank_ports`, k-induction of length 3, 3 s) and the single-error correction of the decoder (`secded_upset`, 4 s, run alone); records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 7 s) and the event builder (`builder_send`, 3 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 2 s); 699 s for the target without `secded_upset`, two tasks at a time | `make formal` |
+| formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (152 s), and the trigger order of the queue (27 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (162 s) and to depth 50 from the rise of `ready` (408 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 50 with the bank walkers and single link upsets (394 s), with a write-to-release cycle and a link write-back of the entry covered at step 48 (see known issues); a scrub write-back never changes the stored word, proved without a bound on the scrub pipeline (`scrub_writeback`, 33 s), its bank ports (`bank_ports`, k-induction of length 3, 2 s) and the single-error correction of the decoder (`secded_upset`, 4 s); records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 8 s) and the event builder (`builder_send`, 4 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 2 s); 741 s for the target, two tasks at a time on a machine running a layout | `make formal` |
 | mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
 | clock | 320 MHz in ASAP7 | before placement: worst setup slack +206.3 ps and hold slack +32.3 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: five of fourteen layout units pass at WC and BC, see Place and route | `make timing`, `make pnr` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: 318 flip-flops, one per bit) | `make synth` |
