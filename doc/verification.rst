@@ -274,56 +274,56 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        never changes an output of the trigger queue.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 142 s
+     - 152 s
    * - ``queue_order``
      - Triggers leave the queue in the order they were pushed, each exactly
        once, with the fields they were pushed with.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 25 s
+     - 27 s
    * - ``entry_owner``
      - Every entry is free, in exactly one crossing list, or being read, a
        walk reads every entry of its crossing once, and a list is spliced
        once.
      - abc bmc3
      - bounded, depth 81 from reset
-     - 156 s
+     - 162 s
    * - ``entry_release``
      - The same, from the rise of ``ready``.
      - abc bmc3
      - bounded, depth 50
-     - 354 s
+     - 408 s
    * - ``entry_scrub``
      - The same, from the rise of ``ready``, with the data and link walkers
        of both banks and single upsets in link words.
      - abc bmc3
      - bounded, depth 50
-     - 370 s
+     - 394 s
    * - ``entry_cycle``
      - One entry is appended, read and spliced within the depth of
        ``entry_release``.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 97 s
+     - 104 s
    * - ``entry_scrub_cycle``
      - The same cycle with the walkers of ``entry_scrub``, with a link
        write-back of the entry's word while it is listed.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 114 s
+     - 121 s
    * - ``scrub_writeback``
      - A write-back of the data or link scrub pipeline never changes the
        value stored in its word.
      - abc pdr
      - proved, unbounded
-     - 25 s
+     - 33 s
    * - ``bank_ports``
      - Each scrub pipeline of the bank sees every write of its RAM port, is
        granted only a read of its own word in a free cycle, writes back only
        in a free cycle, and gets the decoded word of its own read.
      - smtbmc boolector
      - proved, k-induction of length 3
-     - 3 s
+     - 2 s
    * - ``secded_upset``
      - A single flip in any bit of a data or link codeword decodes to the
        stored word, flagged as corrected and not as uncorrectable.
@@ -336,13 +336,13 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        and a walk reads no entry past the list count or off the links.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 7 s
+     - 8 s
    * - ``builder_send``
      - Every event whose window covers a run reads each record of that run
        once and hands it to the output as it is stored.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 3 s
+     - 4 s
    * - ``header_bound``
      - A closed queue head in front of an idle event builder has its header
        on ``out_data`` after at most 5 cycles with an event credit.
@@ -351,9 +351,8 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - 2 s
 
 The run times were measured with ``make formal FORMAL_JOBS=2``, two tasks at a
-time, on an 8-core machine that was running a layout and simulations at the
-same time. The whole target took 699 s. ``secded_upset`` was added after
-that run, and its time is from a run of that task alone.
+time, on an 8-core machine that was running a layout at the same time. The
+whole target took 741 s.
 
 Pointer copies
 ~~~~~~~~~~~~~~
