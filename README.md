@@ -244,5 +244,6 @@ laid out yet.
 | mutant M19 | Waived as equivalent by reasoning, not proved by eqy: the reset value of the bank's `head_pending` is never observed because every reset starts the relink sweep (`dv/mutants/waived.tsv`). |
 | burst latency | In bursts of back-to-back triggers of window 4, later events wait for earlier ones on the link. `top_load::trigger_bursts` asserts the 48-cycle figure from the cycle the link is free of earlier events and reports the raw figure from the window's close. |
 
-Release 1.0 is not reached yet: layout has not passed for every unit, and the entry invariant is proved only to a
-bounded depth short of the reuse of an entry.
+Release 1.0 is not reached yet: ingress, registers, scrubber, the four matcher sub-units and the bank at its current
+RTL have not been laid out, and the entry invariant is proved only to a bounded depth that stops short of the reuse
+of an entry and leaves out the rebuild.
