@@ -114,7 +114,7 @@ copies.
 | coverage | 90% of lines and of branches of the design, every cover point hit | lines 1,629 of 1,633 (99.8%), branches 685 of 689 (99.4%), both builds and the unit tests merged; every cover point of the test plan and every cover property of the bound checkers hit | `make coverage` |
 | formal | entry and pointer-copy invariants proved at 2 banks of 16 entries | pointer-copy invariant on the timebase (1 s) and on the 32 trigger-queue bindings (152 s), and the trigger order of the queue (27 s), proved by k-induction of length 1; entry invariant bounded to depth 81 from reset (162 s) and to depth 50 from the rise of `ready` (408 s), which takes in the append, walk and release splice of the first records but not the reuse of an entry, and to depth 50 with the bank walkers and single link upsets (394 s), with a write-to-release cycle and a link write-back of the entry covered at step 48 (see known issues); a scrub write-back never changes the stored word, proved without a bound on the scrub pipeline (`scrub_writeback`, 33 s), its bank ports (`bank_ports`, k-induction of length 3, 2 s) and the single-error correction of the decoder (`secded_upset`, 4 s); records between bank and event proved by k-induction of length 4 on the crossing reader (`reader_copy`, 8 s) and the event builder (`builder_send`, 4 s), and a closed queue head's header on `out_data` within 5 cycles with an event credit on the builder and the output arbiter (`header_bound`, 2 s); 741 s for the target, two tasks at a time on a machine running a layout | `make formal` |
 | mutants | every one-line fault of the table killed by its test, at most two waived | 33 rows: 31 killed by their tests, M19 waived by reasoning and M33 proved equivalent by eqy | `make mutants` |
-| clock | 320 MHz in ASAP7 | before placement: worst setup slack +206.3 ps and hold slack +32.3 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: index, admission, timebase, output and service pass at WC and BC, see Place and route | `make timing`, `make pnr` |
+| clock | 320 MHz in ASAP7 | before placement: worst setup slack +206.3 ps and hold slack +32.3 ps at 3,125 ps, slow corner, ideal clock and no wires (path `paddr` to `prdata`), every unit met. After layout: index, admission, release, timebase, output and service pass at WC and BC, see Place and route | `make timing`, `make pnr` |
 | three copies | three surviving copies of every triplicated register | 36 registers, 318 bits, 954 flip-flops, three per bit (lite: 318 flip-flops, one per bit) | `make synth` |
 | gate level | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | default netlist (117,957 cells, 63 macros) in Icarus 13: `ready` rose 1,025 cycles after reset, and `ready`, `column_credit`, `out_valid`, `out_channel`, `pready` and `pslverr` were known in all 1,539 cycles from the end of reset to 512 cycles after `ready` rose and at their reset values in all 16 reset cycles. The traffic case delivered 11 records in one event of window 2, and its 13 event words, 1 readback reply and 71 APB accesses equal the model | `make gate` |
 
@@ -216,6 +216,7 @@ their own ports and before its free-list counts, so it does not stand for the ba
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | index | whole, 28 macros | 11,963 | 9,607 | 97.6 | 62.6 | 567.0 | 25.1 | 0 | 0 | pass |
 | admission | whole | 18,530 | 2,397 | 152.2 | 7.5 | 602.6 | 14.3 | 0 | 0 | pass |
+| release | whole | 1,714 | 252 | 381.5 | 36.0 | 719.1 | 28.5 | 0 | 0 | pass |
 | timebase | whole | 512 | 86 | 1,455.1 | 56.8 | 1,769.0 | 38.0 | 0 | 0 | pass |
 | output | whole | 473 | 80 | 716.6 | 87.1 | 871.3 | 39.0 | 0 | 0 | pass |
 | service | whole | 1,128 | 170 | 912.4 | 41.0 | 957.7 | 30.8 | 0 | 0 | pass |
@@ -233,7 +234,7 @@ laid out yet.
 
 | item | state |
 | --- | --- |
-| layout | `make pnr` passes for index, admission, timebase, output and service, with every net routed, no DRC violation and no negative slack at WC and BC. Admission was laid out before its per-word upset count. The bank passed only at an earlier RTL and must run again. Ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
+| layout | `make pnr` passes for index, admission, release, timebase, output and service, with every net routed, no DRC violation and no negative slack at WC and BC. Admission was laid out before its per-word upset count. The bank passed only at an earlier RTL and must run again. Ingress, registers, scrubber and the four matcher sub-units have not been laid out, and the logic the matcher keeps around its sub-units is in no layout. |
 | formal proofs | The pointer-copy invariant (timebase and trigger-queue bindings), the trigger order of the queue, the records between bank and event and the header bound are proved by k-induction. The entry invariant is proved only to bounded depths, 84 cycles from reset in all, which take in the first write, walk and release splice of an entry but not its reuse by a later pop and append. The harness never builds a crossing list of more than one entry in a bank. The task with the bank walkers reaches the same 50 cycles after `ready` with the scrub write-backs left out of its link RAMs, which two unbounded proofs justify by showing that a write-back rewrites the stored word. Those two proofs hold for single upsets only. The entry proofs have no index walker, audit, quarantine or rebuild. The matcher proofs take the crossing reader and the event builder one at a time, without the run table, and the header bound starts at a closed queue head in front of an idle builder. `doc/verification.rst` gives the depths, run times and what each proof leaves out. |
 | refused records that wait | A record that the pool or threshold test, the count of 63 or a recount will refuse still waits for a prefetched entry when none is unreserved, and holds back the columns behind it for up to 16 admission cycles, so a record of another column can reach admission after its crossing closed and be refused as late with no truncation bit (design review R3-7). A record let through without waiting is refused when no entry is unreserved even if a quota change or an audit reload in force at its decision would admit it (R3-15). |
 | admission pace with banks out | With every column backlogged and banks out of service, admission takes about two records per crossing for each bank in service. The records wait in the column FIFOs and are taken in later crossings. |
