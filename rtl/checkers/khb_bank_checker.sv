@@ -4,7 +4,10 @@ module khb_bank_checker
     parameter int DEPTH = BANK_DEPTH,
     localparam int FREE_COUNT_W = $clog2(BANK_DEPTH + 1),
     localparam int PORTS = 2,
-    localparam int TOTAL_W = FREE_COUNT_W + 2
+    localparam int TOTAL_W = FREE_COUNT_W + 2,
+    localparam int ADDRESS_W = $clog2(DEPTH),
+    localparam int DATA_CODE_W = RECORD_W + secded_check_width(RECORD_W),
+    localparam int LINK_CODE_W = LINK_W + secded_check_width(LINK_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,7 +53,47 @@ module khb_bank_checker
     input logic [PORTS-1:0] scrub_queue_leave,
     input logic [PORTS-1:0][1:0][ENTRY_W-1:0] scrub_queue_entry,
     input logic [PORTS-1:0][1:0] scrub_queue_corrected,
-    input logic [PORTS-1:0][1:0] scrub_queue_uncorrectable
+    input logic [PORTS-1:0][1:0] scrub_queue_uncorrectable,
+
+    // ram ports
+    input logic data_ram_enable,
+    input logic data_ram_write,
+    input logic [ADDRESS_W-1:0] data_ram_address,
+    input logic [DATA_CODE_W-1:0] data_ram_write_data,
+    input logic [DATA_CODE_W-1:0] data_ram_read_data,
+    input logic link_ram_enable,
+    input logic link_ram_write,
+    input logic [ADDRESS_W-1:0] link_ram_address,
+    input logic [LINK_CODE_W-1:0] link_ram_write_data,
+    input logic [LINK_CODE_W-1:0] link_ram_read_data,
+
+    // data scrub pipeline ports
+    input logic data_scrub_write,
+    input logic [ENTRY_W-1:0] data_scrub_write_address,
+    input logic data_scrub_grant,
+    input logic [ENTRY_W-1:0] data_scrub_entry,
+    input logic data_scrub_room,
+    input logic data_scrub_port_free,
+    input logic data_scrub_writeback,
+    input record_t data_scrub_writeback_data,
+    input logic data_scrub_read,
+    input record_t data_scrub_read_data,
+    input logic data_scrub_read_corrected,
+    input logic data_scrub_read_uncorrectable,
+
+    // link scrub pipeline ports
+    input logic link_scrub_write,
+    input logic [ENTRY_W-1:0] link_scrub_write_address,
+    input logic link_scrub_grant,
+    input logic [ENTRY_W-1:0] link_scrub_entry,
+    input logic link_scrub_room,
+    input logic link_scrub_port_free,
+    input logic link_scrub_writeback,
+    input link_t link_scrub_writeback_data,
+    input logic link_scrub_read,
+    input link_t link_scrub_read_data,
+    input logic link_scrub_read_corrected,
+    input logic link_scrub_read_uncorrectable
 );
 
   // The simulator can see a clock edge at time zero, before the testbench drives reset, so
@@ -199,6 +242,131 @@ module khb_bank_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       writeback_link_grant |-> !link_dirty[link_write_address]);
 
+  // ram ports as each scrub pipeline sees them
+  logic [DATA_CODE_W-1:0] data_writeback_codeword;
+  logic [LINK_CODE_W-1:0] link_writeback_codeword;
+  record_t data_ram_decoded;
+  logic data_ram_corrected;
+  logic data_ram_uncorrectable;
+  link_t link_ram_decoded;
+  logic link_ram_corrected;
+  logic link_ram_uncorrectable;
+
+  khb_secded_encode #(
+      .DATA_W(RECORD_W)
+  ) u_data_encode (
+      .data(data_scrub_writeback_data),
+      .codeword(data_writeback_codeword)
+  );
+
+  khb_secded_encode #(
+      .DATA_W(LINK_W)
+  ) u_link_encode (
+      .data(link_scrub_writeback_data),
+      .codeword(link_writeback_codeword)
+  );
+
+  khb_secded_decode #(
+      .DATA_W(RECORD_W)
+  ) u_data_decode (
+      .codeword(data_ram_read_data),
+      .data(data_ram_decoded),
+      .corrected(data_ram_corrected),
+      .uncorrectable(data_ram_uncorrectable)
+  );
+
+  khb_secded_decode #(
+      .DATA_W(LINK_W)
+  ) u_link_decode (
+      .codeword(link_ram_read_data),
+      .data(link_ram_decoded),
+      .corrected(link_ram_corrected),
+      .uncorrectable(link_ram_uncorrectable)
+  );
+
+  data_scrub_sees_every_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_write == (data_ram_enable && data_ram_write));
+
+  data_scrub_sees_write_address :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_write |-> data_ram_address == data_scrub_write_address);
+
+  data_scrub_read_in_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_grant |-> data_ram_enable && !data_ram_write &&
+      data_ram_address == data_scrub_entry && data_scrub_room && data_scrub_port_free &&
+      !data_scrub_writeback);
+
+  data_write_back_in_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_writeback |-> data_scrub_port_free && data_scrub_write &&
+      data_ram_write_data == data_writeback_codeword);
+
+  data_free_cycle_writes_only_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_write && data_scrub_port_free |-> data_scrub_writeback);
+
+  link_scrub_sees_every_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_write == (link_ram_enable && link_ram_write));
+
+  link_scrub_sees_write_address :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_write |-> link_ram_address == link_scrub_write_address);
+
+  link_scrub_read_in_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_grant |-> link_ram_enable && !link_ram_write &&
+      link_ram_address == link_scrub_entry && link_scrub_room && link_scrub_port_free &&
+      !link_scrub_writeback);
+
+  link_write_back_in_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_writeback |-> link_scrub_port_free && link_scrub_write &&
+      link_ram_write_data == link_writeback_codeword);
+
+  link_free_cycle_writes_only_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_write && link_scrub_port_free |-> link_scrub_writeback);
+
+  // second stage of each scrub read
+  data_scrub_gets_its_word :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_read |=> data_scrub_read_data == $past(
+      data_ram_decoded
+  ));
+
+  data_scrub_gets_its_corrected_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_read |=> data_scrub_read_corrected == $past(
+      data_ram_corrected
+  ));
+
+  data_scrub_gets_its_uncorrectable_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      data_scrub_read |=> data_scrub_read_uncorrectable == $past(
+      data_ram_uncorrectable
+  ));
+
+  link_scrub_gets_its_word :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_read |=> link_scrub_read_data == $past(
+      link_ram_decoded
+  ));
+
+  link_scrub_gets_its_corrected_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_read |=> link_scrub_read_corrected == $past(
+      link_ram_corrected
+  ));
+
+  link_scrub_gets_its_uncorrectable_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      link_scrub_read |=> link_scrub_read_uncorrectable == $past(
+      link_ram_uncorrectable
+  ));
+
   // scrub corrections that meet other requests on the same word
   localparam int MEET_KINDS = 4;
   localparam int MEET_READ = 0;
@@ -307,5 +475,39 @@ bind khb_bank khb_bank_checker #(
     }),
     .scrub_queue_uncorrectable({
       u_link_scrub.scrub_queue_uncorrectable, u_data_scrub.scrub_queue_uncorrectable
-    })
+    }),
+    .data_ram_enable(u_data_ram.enable),
+    .data_ram_write(u_data_ram.write),
+    .data_ram_address(u_data_ram.address),
+    .data_ram_write_data(u_data_ram.write_data),
+    .data_ram_read_data(u_data_ram.read_data),
+    .link_ram_enable(u_link_ram.enable),
+    .link_ram_write(u_link_ram.write),
+    .link_ram_address(u_link_ram.address),
+    .link_ram_write_data(u_link_ram.write_data),
+    .link_ram_read_data(u_link_ram.read_data),
+    .data_scrub_write(u_data_scrub.write),
+    .data_scrub_write_address(u_data_scrub.write_address),
+    .data_scrub_grant(u_data_scrub.scrub_grant),
+    .data_scrub_entry(u_data_scrub.scrub_entry),
+    .data_scrub_room(u_data_scrub.scrub_room),
+    .data_scrub_port_free(u_data_scrub.port_free),
+    .data_scrub_writeback(u_data_scrub.writeback_grant),
+    .data_scrub_writeback_data(u_data_scrub.writeback_data),
+    .data_scrub_read(u_data_scrub.scrub1_valid),
+    .data_scrub_read_data(u_data_scrub.read_data),
+    .data_scrub_read_corrected(u_data_scrub.read_corrected),
+    .data_scrub_read_uncorrectable(u_data_scrub.read_uncorrectable),
+    .link_scrub_write(u_link_scrub.write),
+    .link_scrub_write_address(u_link_scrub.write_address),
+    .link_scrub_grant(u_link_scrub.scrub_grant),
+    .link_scrub_entry(u_link_scrub.scrub_entry),
+    .link_scrub_room(u_link_scrub.scrub_room),
+    .link_scrub_port_free(u_link_scrub.port_free),
+    .link_scrub_writeback(u_link_scrub.writeback_grant),
+    .link_scrub_writeback_data(u_link_scrub.writeback_data),
+    .link_scrub_read(u_link_scrub.scrub1_valid),
+    .link_scrub_read_data(u_link_scrub.read_data),
+    .link_scrub_read_corrected(u_link_scrub.read_corrected),
+    .link_scrub_read_uncorrectable(u_link_scrub.read_uncorrectable)
 );
