@@ -526,8 +526,7 @@ it. It asserts the following:
   spliced twice.
 
 In simulation, ``khb_entry_checker`` asserts the same of every entry for
-pops, appends, reads and splices. The assertion that a walk reads the entry
-exactly once has no simulation twin.
+pops, appends, reads, walks and splices.
 
 Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
 ``entry_release`` and ``entry_scrub`` start in the cycle at which ``ready``
@@ -615,8 +614,8 @@ proves at the proof widths that a single flip in any bit of such a codeword
 decodes to the stored word, which is what ``scrub_writeback`` takes a read to
 return.
 ``no_write_back_over_newer_data`` and ``no_write_back_over_newer_link`` of
-the bank checker are the simulation twins of ``scrub_writeback``, and the
-assertions of ``bank_ports`` have none.
+the bank checker are the simulation twins of ``scrub_writeback``. Every
+assertion of ``bank_ports`` is also an assertion of the bank checker.
 
 ``entry_scrub`` uses this result. The task cuts the enable of each link RAM,
 and the wrapper drives it as the bank does, but without the write-back of the
@@ -714,7 +713,17 @@ unit tests whose units contain the checked module.
    * - ``khb_entry_checker``, one per bank in ``khb_entry_checkers``
      - ``khb_top``
      - ``append_takes_free_entry``, ``pop_takes_free_entry``,
-       ``read_of_listed_entry``, ``splice_frees_its_list``
+       ``read_of_listed_entry``, ``walk_reads_entry_once``,
+       ``walk_reads_every_listed_entry``, ``splice_frees_its_list``
+   * - ``khb_bank_checker``
+     - ``khb_bank``
+     - ``no_write_back_over_newer_data``, ``data_scrub_sees_every_write``,
+       ``data_scrub_sees_write_address``, ``data_scrub_read_in_free_cycle``,
+       ``data_write_back_in_free_cycle``,
+       ``data_free_cycle_writes_only_write_back``,
+       ``data_scrub_gets_its_word``, ``data_scrub_gets_its_corrected_flag``,
+       ``data_scrub_gets_its_uncorrectable_flag``, and the same nine with
+       ``link`` in place of ``data``
    * - ``khb_tmr_checker``
      - ``khb_tmr_reg``
      - ``single_upset_masked`` (``single_copy_value`` in the lite build)
@@ -740,7 +749,23 @@ and records the crossing of its record and the link word it writes. A read
 must be of a listed entry, made by the walk of that crossing, and a splice
 walks the recorded links from the list head and must free exactly the list
 count of listed entries, ending at the list tail. It is bound at the top level only, because the unit testbench
-of the bank splices and reads lists that no append built. The copy checker
+of the bank splices and reads lists that no append built.
+
+The entry checker also follows each walk of the crossing reader, from the
+load of its slot to its retirement. No entry may be read twice in one walk,
+and a walk that ends must have read every entry that was listed under its
+crossing in the bank when the slot was loaded. The second check is skipped
+when the reader stops reading the bank, which it does for a lost crossing,
+for a slot whose list for the bank decoded as uncorrectable, after a read of
+the bank that returned an uncorrectable link word, and once the write
+pointer has come within the slot deadline of the crossing. It is also
+skipped while the bank is quarantined or sweeping, because a quarantined
+bank drops its splices and the checker's lists then no longer match the
+index. Records past the run cap are still read, so the cap is no exclusion.
+
+The bank checker states each assertion of ``bank_ports`` as one property on
+the ports of the scrub pipeline and its RAM. It encodes the write-back word
+and decodes the RAM read word with its own instances of the code. The copy checker
 asserts that while at least two copies hold the value the register was
 loaded with, the voted value equals it. The order checker keeps every pushed
 trigger and compares the head at each pop, except a head that decoded as
@@ -864,3 +889,64 @@ on ``run_flags_uncopied_columns``. With the record address one past its place,
 ``dv/unit/matcher::windows_one_to_four`` failed on ``record_read_in_its_run``.
 With the service channel winning whenever it is eligible,
 ``top_targets::event_latency`` failed on ``header_within_bound``.
+
+The assertions of the bank checker that stand for ``bank_ports`` were run
+once each against a planted fault in a scratch copy of the bank, with one
+unit test of ``dv/unit/bank``. Every run failed on the assertion named here,
+and the same copy with no fault selected passed ``scrub_words``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 18 32
+
+   * - planted fault
+     - unit test
+     - failed assertion
+   * - the data scrub pipeline sees only append writes
+     - ``sweep_and_walk``
+     - ``data_scrub_sees_every_write``
+   * - the data scrub pipeline takes the append entry as its write address
+     - ``sweep_and_walk``
+     - ``data_scrub_sees_write_address``
+   * - a data scrub reads the word after its own
+     - ``scrub_words``
+     - ``data_scrub_read_in_free_cycle``
+   * - a data write-back flips bit 0 of the record
+     - ``scrub_words``
+     - ``data_write_back_in_free_cycle``
+   * - the data port counts as free during a sweep write
+     - ``sweep_and_walk``
+     - ``data_free_cycle_writes_only_write_back``
+   * - the data scrub read register takes the inverted word
+     - ``scrub_words``
+     - ``data_scrub_gets_its_word``
+   * - a data scrub read never reports a corrected word
+     - ``scrub_words``
+     - ``data_scrub_gets_its_corrected_flag``
+   * - a data scrub read never reports an uncorrectable word
+     - ``scrub_double_error``
+     - ``data_scrub_gets_its_uncorrectable_flag``
+   * - the link scrub pipeline misses splice writes
+     - ``random_traffic``
+     - ``link_scrub_sees_every_write``
+   * - the link scrub pipeline takes the append entry as its write address
+     - ``sweep_and_walk``
+     - ``link_scrub_sees_write_address``
+   * - a link scrub reads the word after its own
+     - ``scrub_words``
+     - ``link_scrub_read_in_free_cycle``
+   * - a link write-back flips bit 0 of the next pointer
+     - ``scrub_words``
+     - ``link_write_back_in_free_cycle``
+   * - the link port counts as free during a sweep write
+     - ``sweep_and_walk``
+     - ``link_free_cycle_writes_only_write_back``
+   * - the link scrub read register takes the inverted column
+     - ``scrub_words``
+     - ``link_scrub_gets_its_word``
+   * - a link scrub read never reports a corrected word
+     - ``scrub_words``
+     - ``link_scrub_gets_its_corrected_flag``
+   * - a link scrub read never reports an uncorrectable word
+     - ``scrub_double_error``
+     - ``link_scrub_gets_its_uncorrectable_flag``
