@@ -880,7 +880,12 @@ each bank its list with the tail in place of the head.
 crossing comparison of ``read_of_listed_entry`` was run against a crossing
 reader that reads the index slot after the one it walks. The same case failed
 on ``read_of_listed_entry``, and without the comparison it ran on until the
-model found records outside their window.
+model found records outside their window. The two walk assertions were run
+against two more faults of the crossing reader, with the same case. A reader
+that keeps the next entry of a bank when the response to the second-last read
+of its list comes back failed on ``walk_reads_entry_once``. A reader that
+walks one entry fewer than the list count of every list of two or more
+entries failed on ``walk_reads_every_listed_entry``.
 
 The three matcher checkers were run once in the same way, each against one of
 the planted faults above. With the short-column test reversed,

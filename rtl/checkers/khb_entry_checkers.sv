@@ -25,7 +25,15 @@ module khb_entry_checkers
         .read_entry(g_bank[bank].u_bank.read_entry),
         .read_crossing(u_matcher.u_reader.issue_crossing),
         .splice_grant(g_bank[bank].u_bank.splice_grant),
-        .splice_list(g_bank[bank].u_bank.splice_list)
+        .splice_list(g_bank[bank].u_bank.splice_list),
+        .quarantined(g_bank[bank].u_bank.quarantined),
+        .response_link_error(g_bank[bank].u_bank.link2_uncorrectable),
+        .write_ptr(u_matcher.u_reader.write_ptr),
+        .walk_start(u_matcher.u_reader.slot_load),
+        .walk_start_crossing(u_matcher.u_reader.slot_crossing),
+        .walk_start_lost(u_matcher.u_reader.slot_lost),
+        .walk_start_list_bad(u_matcher.u_reader.slot_uncorrectable.list[bank]),
+        .walk_end(u_matcher.u_reader.issue_retire)
     );
   end
 
