@@ -765,8 +765,9 @@ index. Records past the run cap are still read, so the cap is no exclusion.
 
 The bank checker states each assertion of ``bank_ports`` as one property on
 the ports of the scrub pipeline and its RAM. It encodes the write-back word
-and decodes the RAM read word with its own instances of the code. The copy checker
-asserts that while at least two copies hold the value the register was
+and decodes the RAM read word with its own instances of the code.
+
+The copy checker asserts that while at least two copies hold the value the register was
 loaded with, the voted value equals it. The order checker keeps every pushed
 trigger and compares the head at each pop, except a head that decoded as
 uncorrectable. Its first two assertions are the assumptions of the formal
