@@ -90,10 +90,10 @@ The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make elab`, `
 `make pnr` and `make formal-elab` run outside CI because they belong to the release sign-off and take from minutes
 (synthesis, gate level) to hours (layout).
 
-`.ci/run` took 1,889 s in a clean clone on an 8-core machine that was running a layout, synthesis and other
-simulations at the same time, not counting the pip install: `make formal FORMAL_JOBS=2` 558 s, `make mutants`
-727 s, `make test` 561 s (312 tests), and lint, elab and the coverage report 43 s together. The mutants and the
-proofs take most of the time, and running them with more jobs on a machine of their own is what would cut it.
+`.ci/run` took 1,716 s in a clean clone on an 8-core machine that was running a layout at the same time, not
+counting the pip install: `make formal FORMAL_JOBS=2` 564 s, `make mutants` 573 s, `make test` 528 s (326 tests),
+and lint, elab and the coverage report 51 s together. The mutants and the proofs take most of the time, and running
+them with more jobs on a machine of their own is what would cut it.
 
 ## Measured results
 
