@@ -4,11 +4,123 @@ Verification
 Koshiki-HB is verified against one transaction-level reference model
 (``dv/model``) with cocotb tests on Verilator. Unit testbenches cover the
 common modules, the bank, admission with the index (alone and with release),
-the trigger matcher, the output link and the scrubber, and the top-level tests
+the ingress, the trigger matcher, the output link, the registers, the scrubber
+and the timebase, and the top-level tests
 in ``dv/tests`` run in the default build and in the lite build
 (``TRIPLICATE=0 SCRUBBER=0``).
 Concurrent assertions and cover properties sit in the checker modules of
 ``rtl/khb_checkers.f``, which are bound to the units in every simulation.
+
+Tests
+-----
+
+``make test`` runs every unit and top-level test in both builds, on fixed
+seeds, from random initial state and with the assertions of the bound
+checkers on. Its simulations are the instrumented builds described under
+Coverage, and ``make test COVERAGE=0`` runs plain builds instead. The lite
+build runs the same top-level tests as the default build, except those that
+need the scrubber or three copies of a register.
+
+Targets
+~~~~~~~
+
+The targets of the requirements were measured by the top-level tests below,
+in cocotb on Verilator with fixed seeds. Figures are for the default build
+unless the row gives the lite build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 44 18
+
+   * - target
+     - requirement
+     - measured
+     - test
+   * - isolation
+     - 15 quiet columns lose nothing, and the hot column's drops equal the
+       model's and are flagged
+     - The quiet columns dropped 0 records. The hot column had 1,470 of 2,022
+       records refused, equal to the model, and was flagged in 188 of 270
+       events, equal to the model (lite build: 1,469 refused, flagged in 194
+       of 261 events).
+     - ``top_targets::isolation``
+   * - loss
+     - at most 0.1% dropped over 20,000 crossings
+     - 0 of 82,124 records dropped (lite build: 0 of 81,309)
+     - ``top_targets::loss``
+   * - event latency
+     - first event word within 48 cycles, service channel saturated
+     - 12 cycles at most over 48 events
+     - ``top_targets::event_latency``
+   * - service latency
+     - reply within 64 cycles, event channel saturated
+     - 32 cycles at most, with PREADY held low for up to 4 cycles
+     - ``top_targets::service_latency``
+   * - admission capacity
+     - six records per crossing with every column backlogged
+     - 6.00 records per crossing
+     - ``top_load::all_columns_saturated``
+   * - upsets
+     - one flip every 200 cycles in buffer words, index entries or one
+       pointer copy changes no delivered record
+     - 793 single flips over 20,000 crossings of the loss traffic (data 220,
+       link 219, index 284, pointer copies 70). All 514 events and 2,083
+       records equal the model, no event is flagged, UNCORRECTABLE is 0, and
+       no two flips met in one word (0.25 expected per run).
+     - ``top_upset_target::upset_target``
+   * - double errors
+     - every injected double error is flagged
+     - Double errors in data, link, list, column-count and drop-mask words,
+       in both builds. Every one that reaches an event is flagged in its
+       record word or summary and counted, and none is delivered as a clean
+       wrong record.
+     - ``top_upset_target::double_errors``
+   * - pointer copies
+     - one corrupted pointer copy never changes the output
+     - 1,024 wrong values in one copy of the phase and the three pointers
+       (402 of them in phase 7) and 290 in copies of trigger-queue bindings.
+       The output equals the model, and POINTER_DISAGREEMENTS reads 1,024 and
+       CORRECTED[10] 290, as specified.
+     - ``top_pointers::pointer_copies``
+
+Upsets in the lite build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lite build runs the same loss traffic with 807 single flips in memories
+only (``top_upset_target::upset_target_lite``). Without a scrubber a flip
+stays in its word until the word is read and rewritten, so flips accumulate
+in words that are never read again. The run shows that every delivered record
+still equals the model, that the two flips that met in one word were
+rewritten by appends before any read, and that at the end the memories hold
+exactly the flips that the test left in them (10 single flips).
+
+Scrubber passes
+~~~~~~~~~~~~~~~
+
+At SCRUB_INTERVAL 0 and under the loss traffic, a walker pass takes 1,176
+cycles over the data words of a bank, 1,584 cycles over its link words and
+1,404 cycles over the index, as measured by
+``top_upset_target::upset_target``. With one flip every 200 cycles these
+passes give an expected 0.25 meetings of two flips in one word per run of
+20,000 crossings.
+
+Admission with banks out
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With every column backlogged, admission takes 5.97 records per crossing with
+one bank out of service, 4.00 with two and 2.02 with three
+(``dv/unit/admission::banks_out_full_rate``). A bank refills its two-entry
+prefetch only after the appends that emptied it, so each bank in service
+adds about two records per crossing. The records that are not taken wait in
+the column FIFOs and are taken in later crossings.
+
+Trigger bursts
+~~~~~~~~~~~~~~
+
+In bursts of back-to-back triggers of window 4, later events wait for earlier
+ones on the link. ``top_load::trigger_bursts`` therefore asserts the 48-cycle
+figure from the cycle in which the link is free of earlier events, and it
+reports the raw figure from the close of the window.
 
 Coverage
 --------
@@ -131,13 +243,16 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make test`` and ``make coverage-report``
-in CI over 278 tests, of which two are expected failures listed as known
-issues in the README. The 36 excluded lines are the constant functions that
+in CI over 278 tests, two of which were then marked as expected failures.
+Every cover point of the test plan and every cover property of the bound
+checkers was hit. The 36 excluded lines are the constant functions that
 build the SECDED matrices and the check width (``khb_pkg``,
 ``khb_secded_encode``, ``khb_secded_decode``). They are evaluated at
 elaboration to set parameters and never run during simulation. The scrubber's
 top module ``khb_scrubber`` holds only instances and continuous assignments,
 so Verilator counts nothing in it, and the report names it as structural.
+The unit testbench of the common modules does not take the coverage switch,
+so its runs are not measured.
 
 =================================== ================= =================
 runs                                lines             branches
@@ -247,7 +362,8 @@ depth or induction length, the engine and the run time, and it fails unless
 every task passes. A failed, undecided or erroring task fails the target, and
 so does a task that runs past the time limit in its file (600 seconds, and
 900 seconds for the entry proofs). Logs and traces are written to
-``build/formal``.
+``build/formal``. ``make formal-elab`` only reads the proof harness at the
+proof size with Yosys.
 
 Yosys reads each property as an immediate assertion of one expression, with
 explicit history registers where the property spans cycles. The same property
@@ -955,3 +1071,255 @@ and the same copy with no fault selected passed ``scrub_words``.
    * - a link scrub read never reports an uncorrectable word
      - ``scrub_double_error``
      - ``link_scrub_gets_its_uncorrectable_flag``
+
+Mutants
+-------
+
+``make mutants`` applies every mutant of ``dv/mutants/mutants.tsv`` to its
+own copy of the tree and runs the test named in its row. A mutant is a
+one-line fault planted to test the tests, and it is never applied to the
+product. The table has 33 rows, of which 31 are killed by their tests. M19 is
+waived by reasoning and M33 is proved equivalent by eqy.
+
+The first 30 rows were drawn by ``dv/mutants/draw.py`` from the seed
+``koshiki-first-draw`` before the scrubber existed. M31 to M34 were drawn from
+the scrubber's files with the seed ``koshiki-scrubber-draw``, and M35 from the
+ingress files with the seed ``koshiki-ingress-draw``. The rows that left the
+table are listed in ``dv/mutants/retired.tsv``. ``draw.py`` numbers a new row
+after the highest id of the table and of that list, so an id is never given
+twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - row
+     - history
+   * - M19
+     - Waived as equivalent by reasoning, not proved by eqy. The reset value
+       of the bank's ``head_pending`` is never observed, because every reset
+       starts the relink sweep (``dv/mutants/waived.tsv``).
+   * - M30
+     - Left the table when the ingress error count was rewritten and its line
+       was gone. M35 was drawn in its place.
+   * - M31
+     - Left the table when the alternation of the bank's two walkers was
+       removed and its line was gone.
+   * - M32
+     - Survived its first test (``audit_repairs_usage``). It is killed by
+       ``top_load::quota_change_pool_full``, which is now its test.
+   * - M33
+     - Proved equivalent to the original by eqy
+       (``dv/mutants/equivalence/prove.sh M33``), because its extra loop pass
+       writes only an index that does not exist.
+   * - M35
+     - Changes the reset value of the register in which the ingress keeps the
+       previous cycle's ``ready``. The block never shows it, because
+       ``ready`` stays low for at least 1,024 cycles after reset, so M35
+       survived ``top_smoke::smoke``. It is killed by the ingress unit test
+       ``credit_grant_after_reset``, which raises ``ready`` in the first cycle
+       after reset and is now its test.
+
+Lint and elaboration
+--------------------
+
+``make lint`` first runs ``verible-verilog-format --verify`` on every
+SystemVerilog file under ``rtl/`` with the flags in ``rtl/lint/verible.flags``,
+and then Verilator ``-Wall`` and slang on the default build and on the build
+with ``TRIPLICATE=0 SCRUBBER=0``. ``make elab`` has Yosys read both builds and
+fails on a latch, a combinational loop, an undriven net or a multiply driven
+net.
+
+Synthesis and timing
+--------------------
+
+``make synth`` maps both builds to the ASAP7 RVT cells of the slow corner and
+the platform's fake RAM macros, and reports the cells of each unit. It fails
+unless every triplicated register keeps three flip-flops per bit (one in the
+lite build).
+
+============= ========= =========== ======================================
+build         cells     flip-flops  macros
+============= ========= =========== ======================================
+default       117,957   16,150      63 (32 ``fakeram_256x64``,
+                                    31 ``fakeregfile_128x64``)
+lite          109,033   14,537      the same 63
+============= ========= =========== ======================================
+
+The trigger matcher is the largest unit, with 43,565 cells in the default
+build. The three-copy check finds 36 triplicated registers with 318 bits and
+954 flip-flops, three per bit. The lite build has 318 flip-flops for them,
+one per bit.
+
+``make timing`` times the default netlist in OpenSTA at 3,125 ps at the slow
+corner, on data pins only and with an ideal clock, and fails on negative
+setup slack. The worst setup slack is +206.3 ps and the worst hold slack
++32.3 ps, on the path from ``paddr`` to ``prdata``, and every unit meets the
+clock. This is before placement, with no wire delay. The liberty files of the
+fake macros have one typical corner, so macro paths use typical macro timing
+at every corner, in layout as well.
+
+Gate level
+----------
+
+``make gate`` synthesizes the default build and simulates its netlist in
+Icarus Verilog 13 from X. One case runs traffic, a trigger and register reads
+against the model, and the other checks the control outputs in every cycle
+after reset. ``make gate-sim`` reruns the two simulations on the netlist
+already built.
+
+The simulation uses the ASAP7 RVT cell models of the platform and the
+project's models of ``fakeram_256x64`` and ``fakeregfile_128x64``. No source
+gives a register or a macro word an initial value, and the runner refuses a
+source that does, so every flip-flop and memory word starts at X. The
+simulation is zero-delay, because Icarus does not apply the specify blocks.
+A netlist has no hierarchy, so the testbench runs it without the pointer and
+walker probes (``KHB_NETLIST=1``).
+
+On the default netlist (117,957 cells, 63 macros) ``ready`` rose 1,025 cycles
+after reset. ``ready``, ``column_credit``, ``out_valid``, ``out_channel``,
+``pready`` and ``pslverr`` were known in all 1,539 cycles from the end of
+reset to 512 cycles after ``ready`` rose, and at their reset values in all 16
+reset cycles. The traffic case delivered 11 records in one event of window 2,
+and its 13 event words, 1 readback reply and 71 APB accesses equal the model.
+The traffic case is small (one window, no refusals and no upsets), and the
+lite build is not simulated at gate level.
+
+Place and route
+---------------
+
+``make pnr`` lays out the block with the stock OpenROAD flow for ASAP7, one
+unit at a time, and ``syn/pnr/pnr_report.py`` then reads the reports of every
+run and prints one table. ``make pnr UNITS="bank index"`` runs a subset, and
+``make pnr-report`` prints the table again. Every unit runs from the same
+``syn/pnr/config.mk`` and ``syn/pnr/khb_pnr.sdc``, and the make variable
+``KHB_UNIT`` selects the unit. The full design has 117,957 cells after
+``make synth``, past the 40,000 cells that one layout can take, so the block
+is laid out unit by unit. A unit whose ports are interfaces is laid out
+through a wrapper in ``syn/pnr/`` (``khb_<unit>_flat``) that gives each
+interface signal its own port, with the widths and parameters that the unit
+has in ``khb_top``. The four banks are the same module, so one bank stands
+for the four. The trigger matcher has 43,565 cells, so its four sub-units
+(trigger queue, crossing reader, run table and event builder) are laid out
+instead, each at full size with its own flat ports. The logic that the
+matcher keeps around them (the trigger skid buffer, the event buffer and run
+descriptor RAMs and the release gate) is not laid out. Every other unit is
+laid out whole and at full size. A run takes its results to
+``build/pnr/<unit>/`` and always starts from an empty folder.
+
+The flow synthesizes with the slang front end and ``-noabc``, maps the RAM
+wrappers to the ``fakeram_256x64`` and ``fakeregfile_128x64`` macros
+(``KHB_FAKERAM``) and places the macros with a halo of 2 um. Timing is
+checked at two corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), on
+the parasitics extracted from the routed design. Note that the fake macros
+have one liberty file, which is used at both corners.
+
+A run passes when the router reports no DRC violation, every signal net with
+two or more pins has a wire in the final database, and neither setup nor hold
+slack is negative at either corner. The table script fails on a miss and on a
+report that is missing or cannot be parsed.
+
+Constraints
+~~~~~~~~~~~
+
+The clock is 3,125 ps (320 MHz). A clock uncertainty of 50 ps at setup covers
+the jitter of the source and the skew that the flow's clock-tree estimate
+leaves out, and 10 ps remains at hold.
+
+Every port of a unit meets a register of a neighbouring unit in ``khb_top``,
+or a register outside the block. The port budgets follow one rule for every
+unit and every port, with separate minimum and maximum delays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - delay
+     - value
+     - reason
+   * - input and output, maximum
+     - 1,040 ps
+     - The neighbouring register, its logic and the route get one third of
+       the period at the slow corner, as at the top level in
+       ``syn/khb.sdc``. A path between a port and a register of the unit keeps
+       two thirds of the period and a path from port to port one third.
+   * - input, minimum
+     - 30 ps
+     - The fastest neighbouring register (DFFHQN at the fast corner) switches
+       about 34 ps after the edge, and no wire delay is credited.
+   * - output, minimum
+     - -10 ps
+     - A neighbouring register holds for less than 10 ps at the fast corner,
+       and no wire delay is credited.
+
+Port delays count from the clock edge at one register of the unit (the first
+that OpenSTA lists), not from the clock port. The neighbouring registers hang
+on the same balanced clock tree in ``khb_top``, so their edge arrives with
+about the same insertion delay. Counted from the clock port, the insertion
+delay would be charged to every hold check on an input, which asks for a
+chain of hold buffers on every input path, and credited to every setup check
+on an input. There is no timing exception in the SDC.
+
+Results
+~~~~~~~
+
+``make pnr`` gave the following. Cells are counted after the flow's synthesis
+(macros included), with the area of the placed instances, and slack in ps.
+The index and release layouts used the RTL that ships. The admission layout
+used the RTL before admission reported the number of counter words found in
+one cycle, which adds a 6-bit count register behind a 34-bit popcount. The
+timebase, output and service layouts come from an earlier run, and their RTL
+has not changed since. The bank layout used the bank RTL from before its
+split into three modules, before its two walkers got their own ports and
+before its free-list counts, so it does not stand for the bank that ships.
+
+=================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
+unit                size              cells  area   WC      WC     BC      BC     DRC  unrouted result
+                                             (um2)  setup   hold   setup   hold
+=================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
+index               whole, 28 macros  11,963 9,607  97.6    62.6   567.0   25.1   0    0        pass
+admission           whole             18,530 2,397  152.2   7.5    602.6   14.3   0    0        pass
+release             whole             1,714  252    381.5   36.0   719.1   28.5   0    0        pass
+timebase            whole             512    86     1,455.1 56.8   1,769.0 38.0   0    0        pass
+output              whole             473    80     716.6   87.1   871.3   39.0   0    0        pass
+service             whole             1,128  170    912.4   41.0   957.7   30.8   0    0        pass
+bank (earlier RTL)  one of four,      4,271  6,282  226.5   17.9   646.3   13.9   0    0        pass
+                    8 macros
+=================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
+
+The admission layout passes after two changes to its RTL. The audit reload is
+registered inside admission, and the usage return from release arrives a cycle
+ahead and is registered there too. This took the earlier worst path (9.9 ps
+of setup slack after global routing, from ``audit_reload_column`` into the
+shared count) off the shared-count register.
+
+Ingress, registers, scrubber, the four matcher sub-units and the bank at its
+current RTL have not been laid out yet.
+
+Run times
+~~~~~~~~~
+
+The index took 88 minutes and admission 81 minutes on four cores of a
+machine that was also running simulations and proofs, most of it in detailed
+routing. The bank took 56 minutes in the earlier run, and each of the other
+units 6 to 9 minutes.
+
+CI run time
+-----------
+
+CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``,
+``make mutants``, ``make test`` and ``make coverage-report``, and prints the
+time of each. A run took 1,716 s in a clean clone on an 8-core machine that
+was running a layout at the same time, not counting the pip install.
+
+========================================================= ======
+step                                                      time
+========================================================= ======
+``make formal FORMAL_JOBS=2``                             564 s
+``make mutants``                                          573 s
+``make test`` (326 tests)                                 528 s
+``make lint``, ``make elab`` and ``make coverage-report`` 51 s
+========================================================= ======
+
+The mutants and the proofs take most of the time. Running them with more
+jobs, on a machine of their own, is what would cut it.
