@@ -24,7 +24,13 @@ package khb_pkg;
   localparam int ENTRY_W = $clog2(BANK_DEPTH);
   localparam int TOTAL_ENTRIES = NUM_BANKS * BANK_DEPTH;
   localparam int CROSSING_W = $clog2(NUM_SLOTS);
+`ifdef KHB_LAYOUT_SIZE
+  // Only the matcher layout sets this. The event buffer and run descriptor sizes stay, so
+  // their wrappers map onto the same macros as in the full block.
+  localparam int TRIGGER_DEPTH = 8;
+`else
   localparam int TRIGGER_DEPTH = 32;
+`endif
   localparam int TRIGGER_INDEX_W = $clog2(TRIGGER_DEPTH);
   localparam int EVENT_BUFFER_DEPTH = 256;
   localparam int EVENT_INDEX_W = $clog2(EVENT_BUFFER_DEPTH);

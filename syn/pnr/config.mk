@@ -3,7 +3,7 @@ KHB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 KHB_UNIT ?= timebase
 
 # units behind interfaces are laid out through their flat wrappers
-KHB_FLAT_UNITS := timebase ingress admission index bank release scrubber output service regs
+KHB_FLAT_UNITS := timebase ingress admission index bank release scrubber output service regs matcher
 KHB_MATCHER_UNITS := trigger_queue crossing_reader run_table event_builder
 
 ifneq ($(filter $(KHB_UNIT),$(KHB_FLAT_UNITS)),)
@@ -23,6 +23,11 @@ export FLOW_VARIANT = $(KHB_UNIT)
 export VERILOG_FILES = $(addprefix $(KHB_ROOT)/,$(shell cat $(KHB_ROOT)/rtl/khb.f)) $(KHB_WRAPPER)
 export VERILOG_DEFINES = -D KHB_FAKERAM
 export SDC_FILE = $(KHB_ROOT)/syn/pnr/khb_pnr.sdc
+
+# the whole matcher fits one layout only with a shorter trigger queue
+ifeq ($(KHB_UNIT),matcher)
+export VERILOG_DEFINES += -D KHB_LAYOUT_SIZE
+endif
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang

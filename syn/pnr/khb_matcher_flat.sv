@@ -1,0 +1,132 @@
+module khb_matcher_flat
+  import khb_pkg::*;
+#(
+    parameter bit TRIPLICATE = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ready,
+
+    // timebase
+    input logic [PHASE_W-1:0] phase,
+    input logic boundary,
+    input logic settle,
+    input logic [CROSSING_W-1:0] write_ptr,
+    input logic [CROSSING_W-1:0] trigger_ptr,
+    input logic [CROSSING_W-1:0] expiry_ptr,
+
+    // triggers
+    input config_t active_config,
+    input logic trigger_valid,
+    input logic [TAG_W-1:0] trigger_tag,
+
+    // crossing index, read only
+    output logic index_read_request,
+    output logic [CROSSING_W-1:0] index_read_slot,
+    input logic index_read_grant,
+    input logic index_read_valid,
+    input slot_t index_read_data,
+    input slot_select_t index_read_uncorrectable,
+
+    // banks
+    output logic [NUM_BANKS-1:0] bank_read_valid,
+    input logic [NUM_BANKS-1:0] bank_read_ready,
+    output logic [NUM_BANKS-1:0][ENTRY_W-1:0] bank_read_entry,
+    input logic [NUM_BANKS-1:0] bank_response_valid,
+    input record_t [NUM_BANKS-1:0] bank_response_record,
+    input logic [NUM_BANKS-1:0] bank_response_record_error,
+    input link_t [NUM_BANKS-1:0] bank_response_link,
+    input logic [NUM_BANKS-1:0] bank_response_link_error,
+    output logic [NUM_BANKS-1:0] bank_reader_quarantine,
+
+    // event stream
+    output logic event_valid,
+    output logic [WORD_W-1:0] event_data,
+    input logic event_ready,
+
+    // release gate
+    output logic gate_release_ready,
+    output logic [CROSSING_W-1:0] gate_release_crossing,
+
+    // counters
+    output logic trigger_accepted,
+    output logic trigger_lost,
+    output logic event_sent,
+    output logic run_cap_drop,
+    output logic crossing_lost,
+    output logic [BUFFER_COUNT_W-1:0] buffer_corrected,
+    output logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable,
+    output logic [QUEUE_COUNT_W-1:0] queue_corrected,
+    output logic queue_uncorrectable
+);
+
+  khb_timebase_if time_bus ();
+  khb_index_if index_bus ();
+  khb_bank_if bank_bus[NUM_BANKS] ();
+  khb_stream_if #(.WIDTH(WORD_W)) event_bus ();
+  khb_gate_if gate_bus ();
+
+  // timebase
+  assign time_bus.phase = phase;
+  assign time_bus.boundary = boundary;
+  assign time_bus.settle = settle;
+  assign time_bus.write_ptr = write_ptr;
+  assign time_bus.trigger_ptr = trigger_ptr;
+  assign time_bus.expiry_ptr = expiry_ptr;
+
+  // crossing index
+  assign index_read_request = index_bus.read_request;
+  assign index_read_slot = index_bus.read_slot;
+  assign index_bus.read_grant = index_read_grant;
+  assign index_bus.read_valid = index_read_valid;
+  assign index_bus.read_data = index_read_data;
+  assign index_bus.read_uncorrectable = index_read_uncorrectable;
+
+  // banks
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    assign bank_read_valid[bank] = bank_bus[bank].read_valid;
+    assign bank_bus[bank].read_ready = bank_read_ready[bank];
+    assign bank_read_entry[bank] = bank_bus[bank].read_entry;
+    assign bank_bus[bank].response_valid = bank_response_valid[bank];
+    assign bank_bus[bank].response_record = bank_response_record[bank];
+    assign bank_bus[bank].response_record_error = bank_response_record_error[bank];
+    assign bank_bus[bank].response_link = bank_response_link[bank];
+    assign bank_bus[bank].response_link_error = bank_response_link_error[bank];
+    assign bank_reader_quarantine[bank] = bank_bus[bank].reader_quarantine;
+  end
+
+  // event stream
+  assign event_valid = event_bus.valid;
+  assign event_data = event_bus.data;
+  assign event_bus.ready = event_ready;
+
+  // release gate
+  assign gate_release_ready = gate_bus.release_ready;
+  assign gate_release_crossing = gate_bus.release_crossing;
+
+  khb_trigger_matcher #(
+      .TRIPLICATE(TRIPLICATE)
+  ) u_matcher (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(ready),
+      .time_bus(time_bus),
+      .active_config(active_config),
+      .trigger_valid(trigger_valid),
+      .trigger_tag(trigger_tag),
+      .index_bus(index_bus),
+      .bank_bus(bank_bus),
+      .event_bus(event_bus),
+      .gate_bus(gate_bus),
+      .trigger_accepted(trigger_accepted),
+      .trigger_lost(trigger_lost),
+      .event_sent(event_sent),
+      .run_cap_drop(run_cap_drop),
+      .crossing_lost(crossing_lost),
+      .buffer_corrected(buffer_corrected),
+      .buffer_uncorrectable(buffer_uncorrectable),
+      .queue_corrected(queue_corrected),
+      .queue_uncorrectable(queue_uncorrectable)
+  );
+
+endmodule
