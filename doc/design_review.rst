@@ -74,7 +74,7 @@ First review
      - The settle phase covers the admission pipeline, and admission never
        stalls between the open check and the index write.
      - ``top_timing::records_before_close_latency_4`` and
-       ``records_before_close_latency_500``
+       ``top_timing::records_before_close_latency_500``
    * - DR-6
      - After a reset in mid-traffic, columns keep stale credits and the output
        credit counters restart while the receiver has nothing to return.
@@ -234,7 +234,9 @@ known-issues list of the README.
        the cycle the counters change, and compares a column's sum plus an
        admission being written in that cycle.
      - The audit checker's assertion that no reload happens unless column
-       counts were lost, in every top-level case of the default build
+       counts were lost, in every top-level case of the default build except
+       ``top_admission::usage_counter_double_error``, which loses a usage
+       counter on purpose
    * - S-3
      - The free-count check runs while an entry is reserved by admission or
        popped and not yet in the prefetch, and quarantines a healthy bank.
@@ -243,7 +245,9 @@ known-issues list of the README.
        in one cycle, and an entry reserved by admission stays in the bank's
        prefetch until its append, which is in the cycle of its index write.
      - The audit checker's per-bank count of 1,024 entries in every cycle,
-       and no quarantine in ``top_targets::loss`` and
+       except in ``top_quarantine::audit_miscorrected_list_count`` and
+       ``top_quarantine::audit_free_count_difference``, which deposit upsets
+       that no decoder can see, and no quarantine in ``top_targets::loss`` and
        ``top_load::all_columns_saturated``
    * - S-4
      - A double error in the shared count is never repaired, so decisions above

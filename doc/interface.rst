@@ -138,8 +138,9 @@ Each column port has its own 4-entry FIFO and a sender that holds up to four
 credits. A record may be sent (``column_valid[c]`` high for one cycle with
 ``column_record[c]``) only when the sender holds a credit, and sending it uses
 the credit. A credit seen in a cycle can be used from the next cycle. A record
-sent without a credit, and any record sent while ``ready`` is low, is dropped,
-counted once in PROTOCOL_ERRORS and sets STATUS bit 1. All 16 columns can
+sent without a credit, and any record sent after reset while ``ready`` is still
+low, is dropped, counted once in PROTOCOL_ERRORS and sets STATUS bit 1. A record
+sent while ``rst_n`` is low is dropped and not counted. All 16 columns can
 break the protocol in the same cycle and each of their records is counted, so
 PROTOCOL_ERRORS stays exact until it saturates. While ``ready`` is low the
 column FIFOs are empty.
@@ -225,8 +226,8 @@ record whose chosen bank leaves service before the decision is refused.
 
 The index write, the bank append and the refused or late count of a record are
 issued exactly three cycles after its take, and the counter register counts at
-the edge after that. REFUSED[c] and LATE[c] therefore include a record when
-they are read five or more cycles after its take.
+the edge after that. REFUSED[c] and LATE[c] therefore include a record in a read
+that completes four or more cycles after its take.
 
 Free entries
 ^^^^^^^^^^^^
@@ -355,8 +356,12 @@ source. Every state codeword is counted on its own, so codewords found in the
 same cycle add their number to the counter. For example, double errors found in
 the free-list registers of three banks in one cycle add three to
 UNCORRECTABLE[11]. An uncorrectable free-list register is also counted only in
-the cycle in which it first reads uncorrectable. This matters during a relink
-sweep, which leaves the stored bits as they are until its last write.
+the cycle in which it first reads uncorrectable. This matters during the relink
+sweep after reset, which leaves the stored bits as they are until its last
+write. While a bank is quarantined, which includes its rebuild sweep, its three
+free-list registers are rewritten as zero in every cycle. A double error in one
+of them is then not counted in UNCORRECTABLE[11], and a single error is still
+counted in CORRECTED[11].
 
 When any of the 34 codewords is first read uncorrectable in cycle e, admission
 recounts the shared count from the usage counters. It reads one usage counter
@@ -406,8 +411,9 @@ release of a crossing is due when all of the following hold:
 
 Release owns the index in the settle phase and is served first in every cycle
 that its owner leaves unused. A due release therefore starts in the first cycle
-that is a settle phase, an admission phase in which no record is taken, or a
-phase 6 that the crossing reader leaves unused. A crossing that no trigger
+that is a settle phase, an admission phase in which no record for an open
+crossing is taken (a late record does not read the index), or a phase 6 that
+the crossing reader leaves unused. A crossing that no trigger
 covers is released in the settle-phase cycle of the crossing in which the
 trigger pointer passed it, unless earlier releases are still pending.
 
@@ -516,7 +522,7 @@ bits     field            contents
 ======== ================ ============================================
 63:62    word_type        2
 61:54    tag              trigger tag
-53       uncorrectable    an index, link, data or run descriptor word read for the event, or its trigger queue entry, was uncorrectable
+53       uncorrectable    an index or link word read for the event, the data word of a record copied for it, a run descriptor or its trigger queue entry was uncorrectable
 52       trigger_lost     a trigger was lost since the previous summary was formed
 51       crossing_lost    a crossing of the window was marked lost at its slot deadline
 50:25    reserved         zero
@@ -566,7 +572,7 @@ Run cap and slot deadline
 
 The reader copies every covered crossing once into the event buffer, as a run,
 starting at the settle phase after the crossing closes. A run holds at most
-256/W records (256 for W = 1, 128 for W = 2, 64 for W = 3 or 4). Records past
+256 records for W = 1, 128 for W = 2 and 64 for W = 3 or 4. Records past
 the cap are dropped, counted in RUN_CAP_DROPS and flag their column. Which
 records of the crossing are dropped is free. A run shared by triggers of
 different windows takes the cap of the window of the first trigger that covers
@@ -692,7 +698,7 @@ trigger queue                      32 triggers
 triggers accepted per crossing     1
 event buffer                       256 records
 run descriptors                    128
-run cap                            256/W records (256, 128, 64, 64)
+run cap                            256, 128, 64 and 64 records for W = 1 to 4
 slot deadline                      write − crossing ≥ 508
 settle phase                       5
 output credits                     8 per channel
@@ -710,7 +716,7 @@ condition                                       outcome
 =============================================== =========================================================
 record for a crossing that is not open          not stored, LATE[c]
 quota, pool, threshold or count cap             not stored, REFUSED[c], drop bit of the crossing
-slot list or column-count word uncorrectable    not stored, REFUSED[c], drop bit, bank quarantined for a list word
+list word of the record's bank or column counts not stored, REFUSED[c], drop bit, bank quarantined for a list word
 record sent without a credit                    dropped, PROTOCOL_ERRORS, STATUS bit 1
 trigger not ready, queue full or second         TRIGGERS_LOST, trigger_lost flag in the next summary
 single-bit error in any protected word          corrected in the output, CORRECTED[i] once for every read of the word, scrub reads included. A walker has the word rewritten.
@@ -720,7 +726,7 @@ uncorrectable link word found by a scrub read   bank quarantined unless the entr
 scrubbed slot codeword uncorrectable, in use    not rewritten, UNCORRECTABLE[8], bank b quarantined for a list codeword of bank b
 scrubbed slot codeword uncorrectable, unused    all six codewords rewritten as zero, UNCORRECTABLE[8], no quarantine
 uncorrectable drop mask of a slot               refusals set no drop bit, summary flag
-uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11]
+uncorrectable free-list register                bank quarantined, UNCORRECTABLE[11] unless the bank is already quarantined
 uncorrectable shared count word                 value taken from the other word, records at or above the reserve refused until the recount ends 16 cycles later, UNCORRECTABLE[11]
 uncorrectable usage counter word                value taken from the other word, records at or above the reserve refused until the recount ends, UNCORRECTABLE[11]
 both words of one usage counter uncorrectable   column decided with the stored value until the audit reloads it
@@ -740,13 +746,20 @@ Sources 0 to 8 find at most one word in a cycle. The data RAM and the link RAM
 of a bank each have one read in a cycle, shared by their clients and their
 walkers. The crossing index counts each codeword of a slot read on its own and
 passes the counts on at one per cycle, so codewords found together reach
-CORRECTED[8] or UNCORRECTABLE[8] over the following cycles. Sources 9, 10 and
+CORRECTED[8] or UNCORRECTABLE[8] over the following cycles. Its backlog holds
+at most 15 counts of each kind, and counts beyond that are dropped, which only
+several bad codewords read in consecutive cycles can cause. Sources 9, 10 and
 11 add the number of words found in a cycle. The event builder can read a run
-descriptor and an event buffer word in one cycle, and the trigger queue decodes
-its 32 entries and compares the copies of its 32 bindings in every cycle. The
-state registers are listed under Counter upsets. Every source registers its
-count once ahead of the counter, so a word found in cycle e is included in
-CORRECTED[i] or UNCORRECTABLE[i] from cycle e+2.
+descriptor and an event buffer word in one cycle. The trigger queue decodes
+its 32 entries and compares the copies of its 32 bindings in every cycle, and
+CORRECTED[10] adds the entries with a single error and the bindings whose
+copies differ. An uncorrectable entry keeps its bits and is counted in
+UNCORRECTABLE[10] once, in the cycle in which the header of its event is
+formed, so a double error in an entry that holds no trigger is not counted and
+is overwritten by the next trigger. The state registers are listed under
+Counter upsets. Every source registers its count once ahead of the counter, so
+a word found in cycle e is included in CORRECTED[i] or UNCORRECTABLE[i] from
+cycle e+2.
 
 Bank reads never write back, so a word with a single error is counted again on
 every read until an append, a splice, the relink sweep or a scrub write-back
@@ -798,6 +811,7 @@ trigger while the queue frees an entry            accepted or lost, as given und
 admission and release of one column in one cycle  both take effect, and usage and shared never miss an update. A take in cycle t sees every return issued up to cycle t+1, as given under Usage return.
 recount step and an update of the same column     both count, so the recount ends with the exact sum
 last bank leaves service while a record waits     the record is taken in the next admission phase and refused
+splice, append and read on one bank               splice first, then append, read and prefetch pop, except that an append that has waited a cycle goes before the splice, so every append is written within two cycles of its issue
 scrub write-back and append to one word           the write-back is dropped because the word was written after the scrub read, and the appended word stays
 scrub write-back and splice onto the word         the write-back is dropped and the new link of the free-list tail stays
 scrub write-back and relink sweep of the word     the write-back is dropped and the swept word stays
@@ -1103,9 +1117,11 @@ In the first cycle after reset the block is in phase 0 of crossing 0 with the
 pointers at their reset values, the configuration and counters at their reset
 values and all credit counters at zero. An APB transfer may complete in that
 cycle, and a configuration write in it is in force from crossing 1. Records,
-triggers and output credits are not accepted until ``ready`` rises. A record
-sent while ``ready`` is low is counted as a protocol error, a trigger is
-counted as lost, and an output credit is ignored. A reset in mid-traffic drops
+triggers and output credits are not accepted until ``ready`` rises. After
+reset, a record sent while ``ready`` is low is counted as a protocol error and
+a trigger is counted as lost. Records and triggers offered while ``rst_n`` is
+low are dropped without a count, and an output credit returned while ``ready``
+is low is ignored. A reset in mid-traffic drops
 every buffered record, queued trigger and queued service word. Senders must
 zero their credit counts while ``ready`` is low.
 
