@@ -84,6 +84,7 @@ CASES = [
     ("top_admission", "reserve_at_release"),
     ("top_admission", "usage_word_double_error"),
     ("top_admission", "usage_counter_double_error"),
+    ("top_admission", "usage_counter_double_error_twin_intact"),
     # requests that meet
     ("top_meet", "config_write_in_phase_7"),
     ("top_meet", "status_clear_meets_credit_error"),
@@ -116,7 +117,7 @@ ONLY = {
 UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 
 # cases that deposit a double error in a usage counter, which the audit checker cannot see
-USAGE_UPSETS = {"usage_counter_double_error"}
+USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_intact"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
 KNOWN = {}

@@ -132,8 +132,18 @@ async def usage_word_double_error(dut):
 
 @cocotb.test()
 async def usage_counter_double_error(dut):
+    await both_usage_words(dut, "usage_counter_double_error", twin_data=True)
+
+
+@cocotb.test()
+async def usage_counter_double_error_twin_intact(dut):
+    # the twin keeps its data bits, so a column that went on from the twin would still be admitted
+    await both_usage_words(dut, "usage_counter_double_error_twin_intact", twin_data=False)
+
+
+async def both_usage_words(dut, name, twin_data):
     scrubber = variant_has_scrubber()
-    env, traffic, triggers, pollers = await usage_traffic(dut, "usage_counter_double_error", 160000)
+    env, traffic, triggers, pollers = await usage_traffic(dut, name, 160000)
     bench = env.bench
     upsets = Upsets(env)
 
@@ -143,7 +153,10 @@ async def usage_counter_double_error(dut):
     await bench.wait_phase(DEPOSIT_PHASE)
     deposit_cycle = bench.cycle
     upsets.double_in_data(f"usage{USAGE_COLUMN}", 0, low=USAGE_BITS[0])
-    upsets.double_in_data(f"usage_twin{USAGE_COLUMN}", 0, low=USAGE_BITS[0])
+    if twin_data:
+        upsets.double_in_data(f"usage_twin{USAGE_COLUMN}", 0, low=USAGE_BITS[0])
+    else:
+        upsets.double_in_check(f"usage_twin{USAGE_COLUMN}", 0)
     await bench.wait_crossings(USAGE_HELD)
 
     # the column is refused at its stored usage and the pool is closed for the column above its reserve

@@ -242,7 +242,7 @@ module khb_admission_usage
       twin_load[counter] = counter_load[counter] || (twin_bad[counter] && !first_bad[counter]);
       first_next[counter] = counter_load[counter] ? counter_next[counter] : twin_value[counter];
       twin_next[counter] = counter_load[counter] ? counter_next[counter] : first_value[counter];
-      counter_value[counter] = first_bad[counter] ? twin_value[counter] : first_value[counter];
+      counter_value[counter] = (first_bad[counter] && !twin_bad[counter]) ? twin_value[counter] : first_value[counter];
     end
   end
 
