@@ -118,9 +118,16 @@ FORMAL_TOP := khb_proof_harness
 # a prove task runs its base case and induction step as two solver processes
 FORMAL_JOBS ?= 1
 
-.PHONY: formal formal-elab
+# the bounded run of every entry fact takes about ten minutes, so it has its own target outside ci
+FORMAL_ENTRY_TASKS := entry_ghost_bmc
+FORMAL_TASKS := $(filter-out $(FORMAL_ENTRY_TASKS),$(sort $(basename $(notdir $(wildcard dv/formal/*.sby)))))
+
+.PHONY: formal formal-entry formal-elab
 formal:
-	$(PYTHON) dv/formal/run.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
+	$(PYTHON) dv/formal/run.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) $(FORMAL_TASKS)
+
+formal-entry:
+	$(PYTHON) dv/formal/run.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) $(FORMAL_ENTRY_TASKS)
 
 formal-elab:
 	@mkdir -p $(BUILD_DIR)/formal

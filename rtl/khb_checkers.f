@@ -15,6 +15,8 @@ rtl/checkers/khb_ram_checker.sv
 rtl/checkers/khb_plan_cover.sv
 rtl/checkers/khb_entry_checker.sv
 rtl/checkers/khb_entry_checkers.sv
+rtl/checkers/khb_entry_ghost_checker.sv
+rtl/checkers/khb_entry_ghost_checkers.sv
 rtl/checkers/khb_tmr_checker.sv
 rtl/checkers/khb_queue_order_checker.sv
 rtl/checkers/khb_reader_copy_checker.sv
