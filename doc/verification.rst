@@ -777,15 +777,345 @@ The unrolled design is cut down as follows to reach its depth:
   behaviour after that cycle, except that a register left unknown by the
   simulation starts free, which adds behaviour.
 
+Entry ghost
+~~~~~~~~~~~
+
+The tasks above follow one entry through the whole path from admission to
+release. The ghost tasks on ``khb_entry_ghost_proof`` keep an owner for every
+entry of both banks instead, and check the list logic of the bank in full:
+pops, appends, walks past the first entry, splices of long lists, the reuse
+of spliced entries and link write-backs over listed words.
+
+Ghost harness
+^^^^^^^^^^^^^
+
+``khb_entry_ghost_proof`` drives reset in the first cycle and contains two
+copies of ``khb_bank_ghost_harness``, one per bank, each with its own free
+inputs. The banks share no state, so each copy checks its bank alone against
+an environment that plays admission, the crossing index, release, the reader
+and the walkers of the scrubber. The environment keeps four crossing lists
+per bank (head, tail and count, as the index does) and takes these requests,
+each in any cycle that the bank interface allows:
+
+- an append of the prefetched entry to any list, with the list head as its
+  link, whenever the bank reports a prefetched entry,
+- a splice of any list, given its head, tail and count,
+- a read of any entry, or of the entry named by the latest read response,
+- a data scrub and a link scrub of any entry.
+
+The environment stands for the other units through these assumptions, each
+of which is asserted on the side of the unit that must meet it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - assumption of the ghost harness
+     - checked by
+   * - an append is made only while the bank reports a prefetched entry
+     - ``entry_owner`` (bounded) and ``ghost_append_of_prefetched``
+   * - an append links its entry to the head of its list
+     - ``ghost_append_at_list_head``
+   * - a splice gives the head, tail and count of a whole list
+     - ``ghost_splice_of_whole_list``
+   * - a list is not spliced in the cycle of an append to it or in the two
+       cycles after, because the expiry pointer trails the write pointer by
+       at least the minimum latency
+     - ``ghost_splice_after_appends``
+
+The assertions named ``ghost_`` belong to ``khb_entry_ghost_checker`` and run
+in simulation at full size. No unbounded proof of the index, admission,
+release and reader side is made.
+
+The ghost gives every entry an owner and a rank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - owner
+     - entry
+     - rank
+   * - free
+     - on the free list
+     - position on the free list, counted modulo 32 from ``free_base``,
+       which a pop increments
+   * - held
+     - popped, in the prefetch registers
+     - kept from the free list
+   * - queued
+     - appended, link word not yet written
+     - number of entries of its list appended before it
+   * - listed
+     - appended and written
+     - as queued
+
+A pop turns the free entry at ``free_base`` into a held entry. An append turns
+the prefetched entry into a queued entry of its list, and its write makes it
+listed. A splice frees every entry of its list and gives them the free ranks
+that follow the free tail, in link order from the head.
+
+Cut-downs of the ghost harness:
+
+- The record data read from the data RAM is free (``cutpoint``), because it
+  steers no entry.
+- The link decoder reports a correction on every read as a free input, so a
+  link scrub of any word can be written back.
+- The bank never sees which slot a list belongs to, so the environment keeps
+  four lists per bank instead of the 32 slots of the proof size. At most
+  four lists of a bank are open at once in these tasks.
+- Quarantine and rebuild requests are tied off, and the audit, the index
+  walker and the rebuild stay out. A quarantined bank is covered by
+  simulation only.
+
+Facts
+^^^^^
+
+The facts fall into three groups. A task asserts one group and assumes the
+groups proved before it, which keeps each induction step small.
+
+Shape, proved by ``entry_ghost_shape``:
+
+- Every stored link word is a valid codeword, and so is the link read
+  register whenever a pop, a read or a scrub uses it. The coded free-list
+  registers never hold an uncorrectable word, and the bank is never
+  quarantined.
+- ``head_pending`` is set exactly when one pop is in stage one or two, and at
+  most one link read is in each stage.
+- The append queue fills from slot 0. An entry appended in the previous cycle
+  has not waited, a waited entry was appended two cycles earlier, and only
+  slot 0 can have waited.
+- The free count, the prefetch fill and the four list counts add up to 16.
+- During the reset sweep every pipeline and queue is empty and every word
+  below the sweep pointer links to the next entry.
+
+Held words, proved by ``entry_ghost_words`` with the shape assumed:
+
+- The link read register holds the stored word of the entry popped one cycle
+  earlier.
+- The two scrub stages and the two write-back slots hold the stored word of
+  their entry unless that word has been written since it was read, so a
+  link write-back rewrites the word that is stored.
+
+Ghost, checked by ``entry_ghost_bmc``:
+
+- A pop takes the free entry of rank ``free_base``. An append takes a held
+  entry and its write a queued one. An entry appended three cycles earlier is
+  listed, so every append is written within two cycles.
+- Held entries are exactly the prefetched ones and queued entries exactly
+  those in the append queue.
+- The link of a listed entry names the listed entry of the same list one rank
+  lower unless it is the tail. The link waiting in the append queue does the
+  same for a queued entry.
+- The link of a free entry names the free entry one rank higher unless it is
+  the free tail.
+- Each list head has the rank count minus one and each tail rank 0. Within a
+  list and on the free list the ranks are distinct and below the count, so
+  no list has a cycle.
+- ``free_tail`` is the free entry of the highest rank, and ``free_head`` the
+  one of rank ``free_base`` while no pop is in flight. In flight, the next
+  head read from stage one or two is that entry.
+- The free count equals the number of free entries, each list count the
+  number of its queued and listed entries, the prefetch fill the number of
+  held entries and the append queue the number of queued entries.
+- A read of a listed entry other than a tail returns the next entry of its
+  list, which is what a walk past the first entry relies on.
+- A splice never meets a queued entry of its list.
+
+Runs
+^^^^
+
+``entry_ghost_bmc`` asserts all three groups from reset and is bounded. The
+ghost group is not proved unbounded (see the known issues of the README).
+Two attempts were made. The first took all facts in one k-induction, of
+length 1 to 4, with smtbmc (yices, bitwuzla and boolector) and with abc pdr.
+The second took the ghost group alone with the shape and held words assumed,
+whole with yices and bitwuzla, and its 35 scalar facts alone with every fact
+assumed one cycle earlier. No run of either attempt decided. The longest
+runs, with yices, were stopped after 16 to 18 minutes and the others after 1
+to 10 minutes, while every missing fact found on the way gave a
+counterexample within a minute.
+
+``entry_ghost_cover`` shows, from reset with free inputs and the facts left
+to the other tasks, that the state space contains the cases of the table
+below. ``entry_ghost_reuse`` shows the reuse of a spliced entry with a
+directed environment in bank 0: every record goes to list 0 until it holds
+three entries, list 0 is spliced as soon as it may be, and every other record
+goes to list 1. The free list then runs down to the spliced entries in the
+fewest cycles. The covers sit in bank 0, and both cover tasks take bank 1
+out of the model to keep the runs short. Each cover task fails if any of its
+covers is not reached within its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - cover
+     - task
+     - reached at step
+   * - a list of three or more entries, all written
+     - ``entry_ghost_cover``
+     - 24
+   * - a link write-back of a listed word
+     - ``entry_ghost_cover``
+     - 24
+   * - a walk of such a list, three reads that follow the response links
+     - ``entry_ghost_cover``
+     - 28
+   * - the splice of the walked list
+     - ``entry_ghost_cover``
+     - 28
+   * - the pop and append of an entry that was spliced before
+     - ``entry_ghost_reuse``
+     - 66
+
+Reset and the relink sweep take steps 0 to 16. The first four covers fall inside
+the depth of ``entry_ghost_bmc``. The reuse of a spliced entry does not,
+because it needs every one of the 16 entries popped once, at most one pop
+every two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 14 22 8
+
+   * - task
+     - property
+     - engine
+     - result
+     - time
+   * - ``entry_ghost_shape``
+     - Shape facts of both banks.
+     - smtbmc yices
+     - proved, k-induction of length 1
+     - 76 s
+   * - ``entry_ghost_words``
+     - Held-word facts of both banks, with the shape assumed.
+     - smtbmc yices
+     - proved, k-induction of length 1
+     - 13 s
+   * - ``entry_ghost_bmc``
+     - All facts of both banks, ghost included.
+     - abc bmc3
+     - bounded, depth 30 from reset
+     - 644 s
+   * - ``entry_ghost_cover``
+     - A list of three entries, its walk and splice, and a link write-back
+       of a listed word.
+     - smtbmc yices
+     - covers reached at steps 24 to 28, within depth 36
+     - 15 s
+   * - ``entry_ghost_reuse``
+     - The pop and append of a spliced entry.
+     - smtbmc yices
+     - cover reached at step 66, within depth 70
+     - 20 s
+
+``make formal`` runs every task except ``entry_ghost_bmc``, which runs in
+``make formal-entry`` outside CI because it takes about ten minutes.
+
+The shape and held-word facts have their simulation twins in
+``khb_bank_checker``, bound to every bank in unit and top-level tests:
+``entries_conserved`` (the entry count), ``one_link_operation`` (one link
+operation per cycle), ``append_written_in_time`` (the append queue),
+``no_write_back_over_newer_link`` and ``link_scrub_gets_its_word`` (the
+held words). The codeword facts have no twin, because the tests deposit
+upsets into stored words on purpose.
+
+In simulation, ``khb_entry_ghost_checker`` keeps the same owner and rank for
+every entry of every bank at full size, with the crossing of the record as
+the list. It is bound at the top level, where every list comes from
+admission, and it stops checking a bank while it is quarantined until its
+rebuild sweep. Its concurrent assertions are listed below with the facts
+they mirror.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - assertion
+     - fact
+   * - ``ghost_pop_at_free_head``
+     - a pop takes the free entry of rank ``free_base``
+   * - ``ghost_append_of_prefetched``
+     - an append takes a held entry
+   * - ``ghost_append_write_of_queued``
+     - an append write takes a queued entry
+   * - ``ghost_append_written_in_time``
+     - an entry appended three cycles earlier is no longer queued
+   * - ``ghost_listed_link_in_list``
+     - the link written for an entry names the entry one rank lower in its
+       list
+   * - ``ghost_free_link_to_tail``
+     - a splice writes the link of the free entry of the highest rank
+   * - ``ghost_free_count``
+     - the free count equals the number of free entries
+   * - ``ghost_response_names_successor``
+     - a read of a listed entry other than a tail returns the next entry of
+       its list
+   * - ``ghost_writeback_keeps_link``
+     - a link write-back of a listed or free word writes its ghost link
+   * - ``ghost_append_at_list_head``
+     - admission links an append to the head of its list (environment)
+   * - ``ghost_splice_of_whole_list``
+     - release splices a whole list with its head, tail and count, and no
+       entry of it is queued (environment)
+   * - ``ghost_splice_after_appends``
+     - release splices no list appended in the same cycle or the two before
+       (environment)
+   * - ``ghost_read_of_listed``
+     - the reader reads only listed entries (environment)
+
+Planted faults
+^^^^^^^^^^^^^^
+
+Each fault was applied to a copy of the tree and the tasks were run there.
+An induction step that fails can be a weak invariant rather than a bug, so
+each fault was also run through ``entry_ghost_bmc``, which reports a trace
+from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 32 26 20
+
+   * - file
+     - old text
+     - new text
+     - result
+   * - ``rtl/bank/khb_bank.sv``
+     - ``assign scrub_link_ready = !sweeping && scrub_link_room && link_port_free && !writeback_link_grant;``
+     - the same without ``link_port_free &&``
+     - ``entry_ghost_shape`` fails its induction step, and ``entry_ghost_bmc``
+       fails at step 18: a link scrub and a pop read the link RAM in the
+       same cycle
+   * - ``rtl/bank/khb_bank_scrub.sv``
+     - ``assign scrub1_hit = write && write_address == scrub1_entry;``
+     - ``assign scrub1_hit = 1'b0;``
+     - ``entry_ghost_words`` fails its induction step, and ``entry_ghost_bmc``
+       fails at step 20: the second scrub stage holds a word that was
+       written after its read
+   * - ``rtl/bank/khb_bank_free_list.sv``
+     - ``free_tail_next = splice_list.tail;``
+     - ``free_tail_next = splice_list.head;``
+     - ``entry_ghost_bmc`` fails at step 24: ``free_tail`` is no longer the
+       free entry of the highest rank
+
+With the third fault, the top-level tests ``loss`` and
+``random_sweep_amber`` of the default build stop on
+``ghost_free_link_to_tail`` in ``khb_entry_ghost_checker``. The short
+``smoke`` test passes with it.
+
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The entry proofs are bounded. Together they cover 84 cycles from reset,
-  which includes the append, the walk and the release splice of the first
-  records, but not the reuse of a released entry by a later pop and append.
-  The invariant has no induction proof.
-- A crossing list never holds more than one entry in a bank, so a walk past
-  the first entry of a list and the splice of a longer list are not proved.
+- The entry invariant has no induction proof. The ghost of every entry is
+  checked to 30 cycles from reset (``entry_ghost_bmc``), which takes in lists
+  of three entries, their walk and splice and a link write-back of a listed
+  word, but not the reuse of a spliced entry, which is only covered. Only the
+  shape and held-word facts of the bank are proved unbounded.
+- The index, admission, release and reader side of the ghost harness's
+  environment is asserted in simulation only, and the whole path from
+  admission to release is bounded to 84 cycles from reset, in which a
+  crossing list never holds more than one entry in a bank.
 - ``entry_scrub`` reaches 50 cycles after ``ready`` rises, the same depth as
   ``entry_release``, so its scrubs meet appends, pops, one walk and one
   release splice of each list, but no relink sweep. It rests on
