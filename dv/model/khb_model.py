@@ -44,10 +44,10 @@ checks the output.  The free points are these:
   event covering it leaves after the deadline.  Then any subset of its
   records is accepted, with the missing columns flagged, or the crossing is
   lost (no records, every truncation bit, ``crossing_lost``).
-* the trigger queue may free an entry once the event's summary has been
-  seen, and frees it at the latest ``QUEUE_LAG`` cycles after the event's
-  last word.  A trigger in that gap while the queue holds 32 entries gives
-  ``TriggerOutcome.EITHER``.  The model settles it from the next header
+* the trigger queue may free an entry once the event's summary may have been
+  handed to the output, one cycle before it is seen, and frees it at the
+  latest ``QUEUE_LAG`` cycles after the event's last word.  A trigger in
+  that gap while the queue holds 32 entries gives ``TriggerOutcome.EITHER``.  The model settles it from the next header
   seen, so tags must differ between the triggers that are pending at any
   time, and ``settle_open_triggers`` settles the rest once the link has
   drained.
@@ -150,7 +150,7 @@ QUEUE_LAG = 4
 FLAG_LAG = 3
 COUNTER_LAG = 8
 DECISION_DELAY = 3
-COUNT_DELAY = 5
+COUNT_DELAY = 4
 LEAVE_REACH = 2
 REBUILD_CYCLES = BANK_DEPTH
 REBUILD_LIMIT = BANK_DEPTH + 2 * PHASES
@@ -383,13 +383,22 @@ class _Counter:
 
     def __init__(self):
         self.pulses = []
+        self.clears = []
 
     def add(self, possible, certain, low=1, high=1):
+        """Adds a pulse, to which the clears already given apply as well, because it may be added late."""
         pulse = [possible, certain, low, high, False]
+        for cycle in self.clears:
+            if certain < cycle:
+                pulse[2] = pulse[3] = 0
+            elif possible <= cycle:
+                pulse[2] = 0
+                pulse[4] = True
         self.pulses.append(pulse)
         return pulse
 
     def clear(self, cycle):
+        self.clears.append(cycle)
         kept = []
         for pulse in self.pulses:
             if pulse[1] < cycle:
@@ -1023,7 +1032,6 @@ class KhbModel:
         """
         cycle = self._cycle(time)
         crossing, phase = divmod(cycle, PHASES)
-        self.take_cycles.add(cycle)
         if record is None:
             if not self.fifos[column]:
                 self.errors.append(f"{Time.at(cycle)}: take of column {column} with an empty FIFO")
@@ -1047,6 +1055,8 @@ class KhbModel:
             self.takes.append(result)
             return result
 
+        # a late record does not read the index, so only this take keeps a release out of the cycle
+        self.take_cycles.add(cycle)
         target = trigger + offset
         slot = self._slot(target)
         # a take in phase 7 is decided after the boundary, with the next crossing's configuration
@@ -1213,13 +1223,31 @@ class KhbModel:
     def _queue_use(self, cycle: int):
         certain = 0
         possible = 0
+        leading = True
         for event in self.events:
             if event.done_time is not None and cycle >= event.done_time + QUEUE_LAG:
                 continue
             possible += 1
-            if event.accepted and event.summary_time is None:
+            if event.accepted and event.summary_time is None and not self._may_hand_over(event, cycle, leading):
                 certain += 1
+            if event.done_time is None:
+                leading = False
         return certain, possible
+
+    def _may_hand_over(self, event: _Event, cycle: int, leading: bool) -> bool:
+        """The last word of ``event`` may be handed to the output in ``cycle``, which can free its entry.
+
+        The output register sends a word one cycle after it is handed over, so an event with no records can
+        free its entry in the cycle before its summary is seen.  Words of ``cycle`` itself reach the model
+        after a trigger of that cycle, so the header of the oldest event may be on the link already once its
+        last crossing has closed.  Either needs the credits for its words, one of which may be returned in
+        ``cycle`` itself.
+        """
+        credits = len(self.credit_cycles[CHANNEL_EVENT]) - len(self.word_cycles[CHANNEL_EVENT]) + 1
+        if event.header_time is not None:
+            return credits >= 1
+        closed = self.close_at.get(event.crossings[-1])
+        return leading and closed is not None and closed * PHASES <= cycle and credits >= 2
 
     def expiry_advanced(self, time, ahead: bool = False) -> None:
         """The expiry pointer moved on by one at the end of ``time`` (optional).
@@ -2160,7 +2188,37 @@ class KhbModel:
         cycle = as_cycle(time)
         if address == ADDRESS_CREDIT_ERRORS:
             return self._credit_errors(cycle)
-        return self.counters[address].value(cycle)
+        value = self.counters[address].value(cycle)
+        if address in (ADDRESS_RUN_CAP_DROPS, ADDRESS_CROSSINGS_LOST):
+            pending = self._uncounted_copies(address == ADDRESS_CROSSINGS_LOST, cycle)
+            value = Range(value.low, min(COUNTER_MAX, value.high + pending))
+        return value
+
+    def _uncounted_copies(self, lost: bool, cycle: int) -> int:
+        """Run-cap drops (or lost crossings) that copies of events not yet seen may have counted by ``cycle``.
+
+        The model counts them when the event that covers the crossing completes, but the design counts them
+        during the copy or at the slot deadline, so a read before the event is seen may include them.
+        """
+        pending = 0
+        seen = set()
+        for event in self.events[self.event_cursor:]:
+            if event.done_time is not None:
+                continue
+            for crossing in event.crossings:
+                slot = self.slots.get(crossing)
+                if crossing in seen or slot is None:
+                    continue
+                seen.add(crossing)
+                if lost:
+                    if not slot.lost_counted and cycle >= (crossing + SLOT_DEADLINE) * PHASES:
+                        pending += 1
+                    continue
+                closed = self.close_at.get(crossing)
+                if slot.cap_counted or closed is None or cycle < closed * PHASES + SETTLE_PHASE:
+                    continue
+                pending += max(0, len(slot.records) + len(slot.optional) - self._cap_range(slot).low)
+        return pending
 
     def _credit_errors(self, cycle: int) -> Range:
         counts = []
@@ -2204,13 +2262,15 @@ class KhbModel:
         for early in (False, True):
             drops.append([drop for channel in (CHANNEL_EVENT, CHANNEL_SERVICE)
                           for drop in _credit_drops(self.credit_cycles[channel], self.word_cycles[channel], early)])
+        # an error may reach its bit up to COUNTER_LAG cycles late, so a clear in that time may leave it set
         for bit, variants in ((1, [self.protocol_errors]), (2, drops)):
             possible = False
             certain = True
             for sources in variants:
-                live = [source for source in sources
-                        if not any(clear > source for clear in self.status_clears[bit])]
-                possible = possible or any(source <= cycle for source in live)
+                clears = self.status_clears[bit]
+                live = [source for source in sources if not any(clear > source for clear in clears)]
+                open_ = [source for source in sources if not any(clear > source + COUNTER_LAG for clear in clears)]
+                possible = possible or any(source <= cycle for source in open_)
                 certain = certain and any(source <= cycle - COUNTER_LAG for source in live)
             if certain:
                 choices = {value | 1 << bit for value in choices}

@@ -238,6 +238,18 @@ def test_late_records():
     assert 2 in model.counter(ADDRESS_LATE, Time(12, 0))
 
 
+def test_counts_in_a_read_four_cycles_after_the_take():
+    model = fresh(latency=4)
+    model.apb_write(Time(0, 1), ADDRESS_QUOTA, 0)
+    model.send(Time(10, 1), 0, record(1, 10))
+    assert model.take(Time(10, 1), 0).decision == Decision.REFUSE
+    model.send(Time(10, 2), 1, record(2, 3))
+    assert model.take(Time(10, 2), 1).decision == Decision.LATE
+    assert model.counter(ADDRESS_REFUSED, Time(10, 5)) == Range(1, 1)
+    assert model.counter(ADDRESS_LATE + 4, Time(10, 5)) == Range(0, 1)
+    assert model.counter(ADDRESS_LATE + 4, Time(10, 6)) == Range(1, 1)
+
+
 def test_usage_returns_after_release():
     model = fresh(latency=4)
     model.apb_write(Time(0, 1), ADDRESS_QUOTA, 2)
@@ -337,6 +349,20 @@ def test_trigger_queue_full():
     assert outcomes == [TriggerOutcome.ACCEPTED] * 32 + [TriggerOutcome.LOST]
 
 
+def test_trigger_meets_the_last_word_of_a_full_queue():
+    model = fresh(latency=4)
+    outcomes = [model.trigger(Time(10 + index, 1), index).outcome for index in range(32)]
+    assert outcomes == [TriggerOutcome.ACCEPTED] * 32
+    for phase in range(2, 6):
+        model.output_credit(Time(41, phase), CHANNEL_EVENT)
+    assert model.output_word(Time(42, 0), CHANNEL_EVENT, encode_header(0, 6, 1)) == []
+
+    # the summary, the last word of the oldest event, may have been handed over in the cycle before it is seen
+    assert model.trigger(Time(42, 1), 32).outcome is TriggerOutcome.EITHER
+    summary = encode_summary(0, False, False, False, 0, 0)
+    assert model.output_word(Time(42, 1), CHANNEL_EVENT, summary) == []
+
+
 def test_readback_reply():
     model = fresh()
     model.apb_write(Time(1, 0), ADDRESS_LATENCY, 321)
@@ -353,6 +379,22 @@ def test_word_without_credit_is_reported():
     model.apb_write(Time(1, 2), 0x020, ADDRESS_LATENCY)
     problems = model.output_word(Time(1, 6), CHANNEL_SERVICE, encode_service(SERVICE_READBACK, ADDRESS_LATENCY, 100))
     assert any("credit" in problem for problem in problems)
+
+
+def test_status_clear_just_after_a_protocol_error():
+    model = fresh()
+    model.send(Time(10, 3), 4, record(7, 10), with_credit=False)
+    assert model.apb_read(Time(12, 0), ADDRESS_STATUS) == frozenset({0x03})
+
+    # a clear one cycle after the error may come before the error reaches the bit
+    model.apb_write(Time(12, 1), ADDRESS_STATUS, 0x2)
+    model.send(Time(13, 0), 4, record(8, 13), with_credit=False)
+    model.apb_write(Time(13, 1), ADDRESS_STATUS, 0x2)
+    assert model.apb_read(Time(14, 0), ADDRESS_STATUS) == frozenset({0x01, 0x03})
+
+    # a clear past the lag clears it for sure
+    model.apb_write(Time(15, 0), ADDRESS_STATUS, 0x2)
+    assert model.apb_read(Time(15, 2), ADDRESS_STATUS) == frozenset({0x01})
 
 
 def test_credit_before_ready_is_ignored():
@@ -412,6 +454,32 @@ def test_run_cap_of_window_four():
     assert send_words(model, Time(109, 0), words) == []
     drops = model.counter(0x110, Time(130, 0))
     assert (drops.low, drops.high) == (6, 6)
+
+
+def test_run_cap_drops_before_the_event():
+    model = fresh()
+    model.apb_write(Time(0, 1), ADDRESS_WINDOW, 4)
+    slots = take_slots(5)
+    sent = {1: [], 2: []}
+    for index in range(70):
+        time = next(slots)
+        column = 1 + index % 2
+        sent[column].append(record(index, 5))
+        model.send(time, column, record(index, 5))
+        model.take(time, column)
+    model.trigger(Time(105, 2), 0x40)
+
+    # the copy starts at the settle phase after the crossing closes and may count its drops before the event leaves
+    assert model.counter(0x110, Time(105, 4)) == Range(0, 0)
+    assert model.counter(0x110, Time(106, 0)) == Range(0, 6)
+
+    # a clear during the copy may meet the drops, which are known only once the event is seen
+    model.apb_write(Time(107, 0), 0x110, 0)
+    kept = [(1, value) for value in sent[1]] + [(2, value) for value in sent[2][:29]]
+    words = [encode_header(0x40, 5, 4), encode_summary(0x40, False, False, False, 64, 1 << 2)]
+    words += [encode_record(False, column, value) for column, value in kept]
+    assert send_words(model, Time(109, 0), words) == []
+    assert model.counter(0x110, Time(240, 0)) == Range(0, 6)
 
 
 def test_run_cap_exceeded_is_reported():
@@ -522,6 +590,21 @@ def catch_up_model(column=0):
     model.apb_write(Time(20, 2), ADDRESS_LATENCY, 4)
     assert [model.trigger_pointer(n) for n in (20, 21, 22)] == [14, 16, 18]
     return model
+
+
+def test_late_take_leaves_the_cycle_to_release():
+    # a late record taken in the free cycle 177 does not read the index, so crossing 15 is due in it
+    model = fresh(latency=6)
+    for crossing in range(-1, 13):
+        model.expiry_advanced((crossing + 8) * 8)
+    model.apb_write(Time(20, 2), ADDRESS_LATENCY, 4)
+    model.expiry_advanced(168)
+    model.expiry_advanced(176)
+    model.send(Time(22, 1), 3, record(2, 3))
+    assert model.take(Time(22, 1), 3).decision == Decision.LATE
+    model.expiry_advanced(181)
+    problems = model.errors
+    assert len(problems) == 1 and "released in cycle 178, due in cycle 177" in problems[0]
 
 
 def test_catch_up_release_seen_after_expiry_move():

@@ -93,6 +93,14 @@ CASES = [
     ("top_meet", "readback_queue_full_value"),
     ("top_meet", "faults_in_relink_sweep"),
     ("top_meet", "last_bank_leaves_while_record_waits"),
+    # randomized mixes on fixed seeds
+    ("top_random", "random_sweep_amber"),
+    ("top_random", "random_sweep_birch"),
+    ("top_random", "random_sweep_cedar"),
+    ("top_random", "random_upsets_amber"),
+    ("top_random", "random_upsets_birch"),
+    ("top_random", "random_reset_amber"),
+    ("top_random", "random_reset_birch"),
 ]
 
 # cases that apply to one build only, with the reason
