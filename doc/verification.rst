@@ -122,6 +122,49 @@ ones on the link. ``top_load::trigger_bursts`` therefore asserts the 48-cycle
 figure from the cycle in which the link is free of earlier events, and it
 reports the raw figure from the close of the window.
 
+Randomized mixes
+~~~~~~~~~~~~~~~~
+
+The directed cases keep their subjects apart. The cases of
+``dv/tests/top_random.py`` mix them on fixed seeds with readable names (amber,
+birch, cedar), in both builds, and compare every output word, read value and
+PSLVERR with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - cases
+     - stimulus
+   * - ``random_sweep_amber``, ``random_sweep_birch``, ``random_sweep_cedar``
+     - Latency changes from 4 to 500 with jumps both ways, window, threshold,
+       quota and scrub interval changes through APB under traffic. Column
+       traffic in spells (idle, light, Poisson, one hot column, bursts, floods
+       and late records), triggers with gaps and two in one crossing, event
+       and service credits withheld, slow or free, and register traffic
+       (reads, readback bursts, reports, counter clears, STATUS writes,
+       writes to read-only or unmapped addresses, records without a credit
+       and credits returned past eight). Birch and cedar also hold the event
+       channel for 580 crossings after dense crossings, so copies are cut at
+       the slot deadline.
+   * - ``random_upsets_amber``, ``random_upsets_birch``
+     - The same stimulus with one single-bit flip every 200 cycles on average
+       in data, link, list, count and drop-mask words and, in the default
+       build, pointer copies. With the scrubber no single error may be left
+       after a final idle pass.
+   * - ``random_reset_amber``, ``random_reset_birch``
+     - Two or three resets at random cycles, some with an APB access in
+       flight, with the access set up in the last reset cycle completed in the
+       first cycle after it, and the reset rules of the specification checked
+       for records, triggers and credits sent before ``ready`` rises.
+
+Sixty further seeds were run once outside the suite. One of them, in the lite
+build with upsets, read REFUSED[3] as 1 where the model expected 0, after two
+flips had met in one link word of bank 3. The likely cause, which has not
+been confirmed, is that the model learns that a bank has left service only
+from a STATUS read, so it judges the refusals before that read as if every
+bank were in service. The README lists this as a known issue.
+
 Coverage
 --------
 
