@@ -151,8 +151,7 @@ gate-sim:
 	$(GATE_RUN)
 
 # layout of one unit at a time with the openroad flow, outside ci
-PNR_UNITS := timebase output service release bank index admission ingress regs scrubber matcher \
-	trigger_queue crossing_reader run_table event_builder
+PNR_UNITS := timebase output service release bank index admission ingress regs scrubber matcher
 UNITS ?= $(PNR_UNITS)
 PNR_CORES ?= 4
 PNR_DIR := $(BUILD_DIR)/pnr

@@ -4,14 +4,10 @@ KHB_UNIT ?= timebase
 
 # units behind interfaces are laid out through their flat wrappers
 KHB_FLAT_UNITS := timebase ingress admission index bank release scrubber output service regs matcher
-KHB_MATCHER_UNITS := trigger_queue crossing_reader run_table event_builder
 
 ifneq ($(filter $(KHB_UNIT),$(KHB_FLAT_UNITS)),)
 export DESIGN_NAME = khb_$(KHB_UNIT)_flat
 KHB_WRAPPER := $(KHB_ROOT)/syn/pnr/$(DESIGN_NAME).sv
-else ifneq ($(filter $(KHB_UNIT),$(KHB_MATCHER_UNITS)),)
-export DESIGN_NAME = khb_$(KHB_UNIT)
-KHB_WRAPPER :=
 else
 $(error unknown layout unit $(KHB_UNIT))
 endif
