@@ -511,7 +511,9 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
 
 The run times were measured with ``make formal FORMAL_JOBS=2``, two tasks at a
 time, on an 8-core machine that was running a layout at the same time. The
-whole target took 741 s.
+whole target took 741 s then. With the entry ghost tasks (see Entry ghost),
+which the table leaves out, it took 770 s in the CI run given under CI run
+time.
 
 Pointer copies
 ~~~~~~~~~~~~~~
@@ -1572,12 +1574,20 @@ is laid out unit by unit. A unit whose ports are interfaces is laid out
 through a wrapper in ``syn/pnr/`` (``khb_<unit>_flat``) that gives each
 interface signal its own port, with the widths and parameters that the unit
 has in ``khb_top``. The four banks are the same module, so one bank stands
-for the four. The trigger matcher has 43,565 cells, so its four sub-units
-(trigger queue, crossing reader, run table and event builder) are laid out
-instead, each at full size with its own flat ports. The logic that the
-matcher keeps around them (the trigger skid buffer, the event buffer and run
-descriptor RAMs and the release gate) is not laid out. Every other unit is
-laid out whole and at full size. A run takes its results to
+for the four. The trigger matcher has 43,565 cells at full size, so it is
+laid out whole with a trigger queue of 8 entries instead of 32. The package
+takes that depth when ``KHB_LAYOUT_SIZE`` is defined, which only the layout
+configuration of the matcher does, and the matcher then has 37,603 cells
+after the flow's synthesis. The queue is the only part that can shrink. The
+run table alone has about 26,000 cells, and fewer runs or a smaller event
+buffer would take the run descriptor RAM (128 x 34 bits) below the 4,096 bits
+at which its wrapper maps onto a macro. The event buffer keeps 256 records and
+the run table 128 runs, so both RAM wrappers map onto the same three
+``fakeregfile_128x64`` macros as in the full block. The trigger skid buffer
+keeps its two entries and the release gate compares crossings only, so
+neither depends on the queue depth, and only the compare of the queue count
+that accepts a trigger is two bits narrower. Every other unit is laid out
+whole and at full size. A run takes its results to
 ``build/pnr/<unit>/`` and always starts from an empty folder.
 
 The flow synthesizes with the slang front end and ``-noabc``, maps the RAM
@@ -1682,16 +1692,17 @@ CI run time
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``,
 ``make mutants``, ``make test`` and ``make coverage-report``, and prints the
-time of each. A run took 1,716 s in a clean clone on an 8-core machine that
-was running a layout at the same time, not counting the pip install.
+time of each. A run took 2,121 s in a clean clone on an 8-core machine that
+was laying out the trigger matcher on all eight cores at the same time, not
+counting the pip install. This is past the half hour that CI aims at.
 
 ========================================================= ======
 step                                                      time
 ========================================================= ======
-``make formal FORMAL_JOBS=2``                             564 s
-``make mutants``                                          573 s
-``make test`` (326 tests)                                 528 s
-``make lint``, ``make elab`` and ``make coverage-report`` 51 s
+``make formal FORMAL_JOBS=2``                             770 s
+``make mutants``                                          591 s
+``make test`` (347 tests)                                 708 s
+``make lint``, ``make elab`` and ``make coverage-report`` 52 s
 ========================================================= ======
 
 The mutants and the proofs take most of the time. Running them with more
