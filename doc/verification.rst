@@ -1648,26 +1648,32 @@ Results
 
 ``make pnr`` gave the following. Cells are counted after the flow's synthesis
 (macros included), with the area of the placed instances, and slack in ps.
-The index and release layouts used the RTL that ships. The admission layout
-used the RTL before admission reported the number of counter words found in
-one cycle, which adds a 6-bit count register behind a 34-bit popcount. The
-timebase, output and service layouts come from an earlier run, and their RTL
-has not changed since. The bank layout used the bank RTL from before its
-split into three modules, before its two walkers got their own ports and
-before its free-list counts, so it does not stand for the bank that ships.
+The index, release, bank, ingress, registers, scrubber and matcher layouts
+used the RTL that ships. The timebase, output and service layouts come from an earlier
+run, and their RTL has not changed since. The admission layout used the RTL
+before admission reported the number of counter words found in one cycle,
+which adds a 6-bit count register behind a 34-bit popcount, and before a
+counter whose two words are both uncorrectable was decided from its first
+word, which changes one multiplexer select.
 
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 unit                size              cells  area   WC      WC     BC      BC     DRC  unrouted result
                                              (um2)  setup   hold   setup   hold
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 index               whole, 28 macros  11,963 9,607  97.6    62.6   567.0   25.1   0    0        pass
-admission           whole             18,530 2,397  152.2   7.5    602.6   14.3   0    0        pass
+admission           whole, earlier    18,530 2,397  152.2   7.5    602.6   14.3   0    0        pass
+                    RTL
 release             whole             1,714  252    381.5   36.0   719.1   28.5   0    0        pass
 timebase            whole             512    86     1,455.1 56.8   1,769.0 38.0   0    0        pass
 output              whole             473    80     716.6   87.1   871.3   39.0   0    0        pass
 service             whole             1,128  170    912.4   41.0   957.7   30.8   0    0        pass
-bank (earlier RTL)  one of four,      4,271  6,282  226.5   17.9   646.3   13.9   0    0        pass
+bank                one of four,      4,547  6,343  289.6   9.3    665.6   11.3   0    0        pass
                     8 macros
+ingress             whole             15,698 2,224  677.1   36.6   852.0   25.4   0    0        pass
+regs                whole             11,670 1,543  36.2    63.3   532.0   37.2   0    0        pass
+scrubber            whole             9,594  1,340  758.4   32.4   891.0   22.1   0    0        pass
+matcher             whole, queue      37,603 5,755  120.4   22.8   590.9   -8.2   0    0        miss
+                    of 8, 3 macros
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 
 The admission layout passes after two changes to its RTL. The audit reload is
@@ -1676,16 +1682,23 @@ ahead and is registered there too. This took the earlier worst path (9.9 ps
 of setup slack after global routing, from ``audit_reload_column`` into the
 shared count) off the shared-count register.
 
-Ingress, registers, scrubber, the four matcher sub-units and the bank at its
-current RTL have not been laid out yet.
+The matcher misses hold at BC by 8.2 ps on one path, from ``buffer_head`` of
+the crossing reader to the write address of the first event RAM macro. The
+macro's clock pin sees the edge 13 ps after the register's, and the fake
+macro's single typical liberty gives a hold time of 50 ps, which the flow's
+hold repair did not cover at BC. This was the first layout of the whole
+matcher. Admission has not been laid out again at the RTL that ships.
 
 Run times
 ~~~~~~~~~
 
 The index took 88 minutes and admission 81 minutes on four cores of a
 machine that was also running simulations and proofs, most of it in detailed
-routing. The bank took 56 minutes in the earlier run, and each of the other
-units 6 to 9 minutes.
+routing. On four cores each, with two layouts and the simulations of other
+work running beside them, the ingress took about 66 minutes, the bank 44 and
+the registers 48, and the scrubber 31 beside admission. The matcher took 88
+minutes on eight cores, alone among the layouts but beside a CI run. The
+timebase, output, service and release took 6 to 9 minutes each.
 
 CI run time
 -----------
