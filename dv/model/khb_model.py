@@ -389,25 +389,24 @@ class _Counter:
         """Adds a pulse, to which the clears already given apply as well, because it may be added late."""
         pulse = [possible, certain, low, high, False]
         for cycle in self.clears:
-            if certain < cycle:
-                pulse[2] = pulse[3] = 0
-            elif possible <= cycle:
-                pulse[2] = 0
-                pulse[4] = True
+            self._apply_clear(pulse, cycle)
         self.pulses.append(pulse)
         return pulse
 
     def clear(self, cycle):
         self.clears.append(cycle)
-        kept = []
-        for pulse in self.pulses:
-            if pulse[1] < cycle:
-                continue
-            if pulse[0] <= cycle:
-                pulse[2] = 0
-                pulse[4] = True
-            kept.append(pulse)
-        self.pulses = kept
+        self.pulses = [pulse for pulse in self.pulses if self._apply_clear(pulse, cycle)]
+
+    @staticmethod
+    def _apply_clear(pulse, cycle) -> bool:
+        """Applies a clear in ``cycle`` to ``pulse`` and tells whether the pulse can still count."""
+        if pulse[1] < cycle:
+            pulse[2] = pulse[3] = 0
+            return False
+        if pulse[0] <= cycle:
+            pulse[2] = 0
+            pulse[4] = True
+        return True
 
     @staticmethod
     def settle(pulse, counted: bool) -> None:
