@@ -43,6 +43,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(KHB_MACROS),$(PLATFORM_HOME)/asap7/li
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# hold repair over-fixes by 25 ps, because detailed routing moves the
+# parasitics after the last repair and left a macro address pin 8 ps short
+export HOLD_SLACK_MARGIN = 25
+
 # floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
