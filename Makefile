@@ -80,7 +80,8 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --units "$$(paste -sd, dv/mutants/units.txt)" --jobs $(JOBS)
 
 # synthesis to the asap7 slow corner, three-copy check, and timing of the default build
-FLOW_HOME ?= /opt/orfs/flow
+# the flow folder of OpenROAD-flow-scripts comes from the environment
+FLOW_HOME ?=
 STA ?= sta
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_DFF_LIB := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
@@ -177,3 +178,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) KHB_UNIT=$* \
 		WORK_HOME=$(abspath $(PNR_DIR)/$*) NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 \
 		|| { tail -n 20 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+.PHONY: flow-home
+flow-home:
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
+
+$(addprefix synth-,$(VARIANTS)) gate-sim $(addprefix pnr-,$(PNR_UNITS)): flow-home

@@ -17,6 +17,7 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
              event builder ◄──── event buffer (256 records, 128 runs)
                    │
  APB ──► registers ──► service ──► output (64 bit, event and service channels, 8 credits each)
+```
 
 ## Features
 
