@@ -3,9 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
-could show. A second review of the same plan added the cases marked R2. Every
-finding below has its fix in the design, and each row names the test that
-covers it. Every named test runs in ``make test`` and passes, and a row whose
+could show. A second review of the same architecture added the cases marked
+R2, and a review of the later admission and bank changes the cases marked R3.
+Every finding of the first two reviews has its fix in the design. A later
+finding whose fix is partial says so in its row and stands in the known
+issues of the README. Each row names the test that covers it. Every named test runs in ``make test`` and passes, and a row whose
 test or run does not exist yet says so.
 
 Test names are ``module::testcase`` for the top-level cocotb tests in
@@ -275,7 +277,7 @@ known-issues list of the README.
        ``top_upsets::prefetched_link_double_error``
    * - S-6
      - The data and link walkers of a bank share one scrub request, so each
-       pass takes about twice as long as the plan assumed and the expected
+       pass takes about twice as long as the architecture assumed and the expected
        number of coincidences per run rises from 0.25 to 0.45.
      - minor
      - Each walker has its own scrub port and write-back queue on the bank,
@@ -317,8 +319,7 @@ reservation names no entry (R3-11), one global bank pointer starts at bank 0
 (R3-12), a rebuilt bank starts with entries 0 and 1 prefetched (R3-13), and
 the waiting bound holds for admission as a whole (R3-16). The pass times and
 the expected number of meetings were recomputed (R3-14). The rows below are
-the faults. The rows with no fix are open and stand in the known-issues list
-of the README.
+the faults.
 
 .. list-table::
    :header-rows: 1

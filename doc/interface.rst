@@ -1130,7 +1130,7 @@ Flow control and channel loads
 
 The output link follows the virtual-channel flow control with credit
 backpressure of *Improving GPGPU NoC Performance with Memory Controller
-Placement Awareness* (Kollipara, 2016), sections 3.1 and 3.4. Each traffic
+Placement Awareness*, sections 3.1 and 3.4. Each traffic
 class has its own logical channel and credit counter on the one link, so a
 word never leaves without space in the receiver's buffer of its class, and a
 stalled event channel never holds back a service reply.

@@ -14,17 +14,19 @@ Concurrent assertions and cover properties sit in the checker modules of
 Tests
 -----
 
-``make test`` runs every unit and top-level test in both builds, on fixed
-seeds, from random initial state and with the assertions of the bound
-checkers on. Its simulations are the instrumented builds described under
-Coverage, and ``make test COVERAGE=0`` runs plain builds instead. The lite
-build runs the same top-level tests as the default build, except those that
-need the scrubber or three copies of a register.
+``make test`` runs every unit test once, at the default parameters, and
+every top-level test in both builds, on fixed seeds, from random initial
+state and with the assertions of the bound checkers on. Its simulations are
+the instrumented builds described under Coverage, and ``make test
+COVERAGE=0`` runs plain builds instead. The lite build leaves out the
+top-level cases that need the scrubber or three copies of a register, and
+runs ``quarantine_until_reset``, ``upset_target_lite`` and
+``shared_count_double_error_lite`` in place of their default-build cases.
 
 Targets
 ~~~~~~~
 
-The targets of the requirements were measured by the top-level tests below,
+The block's targets were measured by the top-level tests below,
 in cocotb on Verilator with fixed seeds. Figures are for the default build
 unless the row gives the lite build.
 
@@ -201,7 +203,8 @@ with ``KHB_FAKERAM``.
 
 The targets are 90% of the lines and 90% of the branches. ``make coverage``
 fails below either figure, on a cover point with no hit, and when the data of
-the default build, the lite build or one of the unit testbenches is missing,
+the default build, the lite build or the admission, bank, matcher, scrubber
+or output unit testbench is missing,
 when a design or checker file is missing, when a data file is older than a
 source, or when a data file has a line that cannot be read.
 
@@ -377,7 +380,8 @@ cases that get it.
 A double error in a usage counter is counted, but the audit checker sees only
 the decoded usage, so it cannot tell the reload that repairs such a counter
 from a reload that no lost column count explains.
-``top_admission::usage_counter_double_error`` therefore runs with the plusarg
+``top_admission::usage_counter_double_error`` and
+``top_admission::usage_counter_double_error_twin_intact`` therefore run with the plusarg
 ``+khb_usage_upsets``, which turns off the audit checker's
 ``no_reload_without_lost_counts`` and no other assertion.
 
@@ -400,11 +404,12 @@ RTL files are read unchanged.
 
 ``make formal`` runs every task, one at a time by default (``FORMAL_JOBS``),
 because a k-induction task already runs its base case and its induction step
-as two solver processes. It prints one line per property with its status, the
+as two solver processes. It prints one line per task with its status, the
 depth or induction length, the engine and the run time, and it fails unless
 every task passes. A failed, undecided or erroring task fails the target, and
-so does a task that runs past the time limit in its file (600 seconds, and
-900 seconds for the entry proofs). Logs and traces are written to
+so does a task that runs past its time limit (the timeout in its file, 600
+seconds where the file gives none, and 2,400 seconds for
+``entry_ghost_bmc``). Logs and traces are written to
 ``build/formal``. ``make formal-elab`` only reads the proof harness at the
 proof size with Yosys.
 
@@ -1593,7 +1598,7 @@ whole and at full size. A run takes its results to
 The flow synthesizes with the slang front end and ``-noabc``, maps the RAM
 wrappers to the ``fakeram_256x64`` and ``fakeregfile_128x64`` macros
 (``KHB_FAKERAM``) and places the macros with a halo of 2 um. Timing is
-checked at two corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), on
+checked at two corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 0 C), on
 the parasitics extracted from the routed design. Note that the fake macros
 have one liberty file, which is used at both corners.
 
