@@ -137,18 +137,21 @@ formal-elab:
 		> /dev/null
 	@echo "formal-elab: $(FORMAL_TOP) builds at the proof size"
 
-# default netlist from X in Icarus with the ASAP7 cell models and the project's macro models
-GATE_NETLIST := $(BUILD_DIR)/synth/default/khb_top.v
+# netlists of both builds from X in Icarus with the ASAP7 cell models and the project's macro models
 CELL_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_RUN := $(PYTHON) dv/gate/run.py --netlist $(GATE_NETLIST) --cell-models $(CELL_MODEL_DIR) \
-	--build-dir $(BUILD_DIR)/gate
+GATE_RUN = $(PYTHON) dv/gate/run.py --variant $* --netlist $(BUILD_DIR)/synth/$*/khb_top.v \
+	--cell-models $(CELL_MODEL_DIR) --build-dir $(BUILD_DIR)/gate/$*
 
-.PHONY: gate gate-sim
+.PHONY: gate gate-sim $(addprefix gate-,$(VARIANTS)) $(addprefix gate-sim-,$(VARIANTS))
 
-gate: synth-default
+gate: $(addprefix gate-,$(VARIANTS))
+
+gate-sim: $(addprefix gate-sim-,$(VARIANTS))
+
+$(addprefix gate-,$(VARIANTS)): gate-%: synth-%
 	$(GATE_RUN)
 
-gate-sim:
+$(addprefix gate-sim-,$(VARIANTS)): gate-sim-%:
 	$(GATE_RUN)
 
 # layout of one unit at a time with the openroad flow, outside ci
@@ -183,4 +186,4 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 flow-home:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
 
-$(addprefix synth-,$(VARIANTS)) gate-sim $(addprefix pnr-,$(PNR_UNITS)): flow-home
+$(addprefix synth-,$(VARIANTS)) $(addprefix gate-sim-,$(VARIANTS)) $(addprefix pnr-,$(PNR_UNITS)): flow-home

@@ -1542,28 +1542,99 @@ at every corner, in layout as well.
 Gate level
 ----------
 
-``make gate`` synthesizes the default build and simulates its netlist in
-Icarus Verilog 13 from X. One case runs traffic, a trigger and register reads
-against the model, and the other checks the control outputs in every cycle
-after reset. ``make gate-sim`` reruns the two simulations on the netlist
-already built.
+``make gate`` synthesizes both builds and simulates each netlist in Icarus
+Verilog 13 from X. ``make gate-default`` and ``make gate-lite`` do the same
+for one build, and ``make gate-sim``, ``make gate-sim-default`` and
+``make gate-sim-lite`` rerun the simulations on the netlists already built.
+The gate runs stay outside CI.
 
 The simulation uses the ASAP7 RVT cell models of the platform and the
 project's models of ``fakeram_256x64`` and ``fakeregfile_128x64``. No source
 gives a register or a macro word an initial value, and the runner refuses a
 source that does, so every flip-flop and memory word starts at X. The
 simulation is zero-delay, because Icarus does not apply the specify blocks.
-A netlist has no hierarchy, so the testbench runs it without the pointer and
-walker probes (``KHB_NETLIST=1``).
+A netlist keeps only the unit boundaries, so the testbench runs it without
+the pointer and walker probes (``KHB_NETLIST=1``) and the model bounds the
+release times itself. The traffic cases run on seed 1, check the control
+outputs in every cycle as the reset case does, and compare every output word
+and register read with the model.
 
-On the default netlist (117,957 cells, 63 macros) ``ready`` rose 1,025 cycles
-after reset. ``ready``, ``column_credit``, ``out_valid``, ``out_channel``,
-``pready`` and ``pslverr`` were known in all 1,539 cycles from the end of
-reset to 512 cycles after ``ready`` rose, and at their reset values in all 16
-reset cycles. The traffic case delivered 11 records in one event of window 2,
-and its 13 event words, 1 readback reply and 71 APB accesses equal the model.
-The traffic case is small (one window, no refusals and no upsets), and the
-lite build is not simulated at gate level.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - case
+     - stimulus
+     - checked
+   * - ``gate_reset::reset_from_x``
+     - reset from time zero for 16 cycles, APB reads from the first cycle
+       after reset, one readback request, a STATUS read every 64 cycles
+     - control outputs at their reset values in reset and known in every
+       cycle until 512 cycles after ``ready`` rises, the readback reply as
+       the only output word
+   * - ``gate_traffic::traffic``
+     - latency 8, window 3 and a quota of 2 for column 5, 17 records in six
+       crossings with four from column 5 in one crossing, triggers on three
+       crossings in a row, one data bit flipped in the stored word of a
+       record before its crossing is read, readbacks of WINDOW and
+       REFUSED[5]
+     - two records refused and flagged in the two events that cover them,
+       each event equal to the records sent in its window less the refused
+       ones, the record with the flipped bit delivered intact and unflagged,
+       counters and readback replies
+   * - ``gate_traffic::traffic_mix``
+     - latency 16, window 2, Poisson traffic of 4 records per crossing for
+       80 crossings, a trigger in 30% of the crossings, an event receiver
+       that frees a word with probability 0.6 per cycle, four readbacks
+       during the traffic
+     - no refusal, each event equal to the records sent in its window,
+       overlapping windows, readback replies in order
+
+The flipped bit is deposited into the array of the ``fakeram_256x64`` model
+that holds the word, which is found by decoding the four data RAMs. Its
+bank's CORRECTED counter must count it.
+
+Both netlists pass every case. The cell counts are those of the simulated
+netlists.
+
+============= ========= ================ ============================ ==========================
+build         cells     ``ready`` rises  ``traffic``                  ``traffic_mix``
+============= ========= ================ ============================ ==========================
+default       117,269   1,025 cycles     17 records sent, 2 refused,  298 records sent, 155
+                        after reset      27 delivered in 3 events,    delivered in 23 events,
+                                         33 event words               9 overlaps, 201 event words
+lite          110,111   1,025 cycles     the same                     the same
+                        after reset
+============= ========= ================ ============================ ==========================
+
+A record is delivered once for every event whose window covers it.
+
+In both builds the control outputs (``ready``, ``column_credit``,
+``out_valid``, ``out_channel``, ``pready``, ``pslverr``) were known in all
+1,539 cycles from the end of reset to 512 cycles after ``ready`` rose. The
+lite netlist delivered the same words as the default one.
+
+The wall-clock times below were measured on an 8-core machine shared with
+other jobs (load average 7 to 13), with ``make synth-default``, ``make synth-lite``,
+``make gate-sim-default`` and ``make gate-sim-lite`` run one at a time.
+
+============================ ========= =========
+step                         default   lite
+============================ ========= =========
+``make synth-<build>``       281 s     280 s
+``make gate-sim-<build>``    325 s     296 s
+netlist build                21 s      20 s
+``reset_from_x``             87 s      90 s
+``traffic``                  79 s      79 s
+``traffic_mix``              137 s     105 s
+============================ ========= =========
+
+``make gate`` thus takes about 20 minutes for both builds, and
+``make gate-default`` about 10 minutes.
+
+Only a data word receives an upset at gate level. Flips in link and index
+words and in pointer copies, which are flip-flop cells in the netlist, are
+run at RTL only.
 
 Place and route
 ---------------

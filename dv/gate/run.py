@@ -20,9 +20,16 @@ CELL_MODELS = [
 ]
 MACRO_MODELS = ["rtl/common/fakeram_256x64.sv", "rtl/common/fakeregfile_128x64.sv"]
 
+# parameters of each build, as the testbench reads them
+VARIANTS = {
+    "default": {"KHB_SCRUBBER": "1", "KHB_TRIPLICATE": "1"},
+    "lite": {"KHB_SCRUBBER": "0", "KHB_TRIPLICATE": "0"},
+}
+
 CASES = [
     ("gate_reset", "reset_from_x"),
     ("gate_traffic", "traffic"),
+    ("gate_traffic", "traffic_mix"),
 ]
 
 for path in (GATE, ROOT / "dv" / "tests", ROOT / "dv" / "tb", ROOT / "dv"):
@@ -63,6 +70,7 @@ def verdict(results, testcase):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--variant", choices=sorted(VARIANTS), default="default")
     parser.add_argument("--netlist", type=Path, required=True)
     parser.add_argument("--cell-models", type=Path, required=True)
     parser.add_argument("--build-dir", type=Path, required=True)
@@ -86,7 +94,7 @@ def main():
         )
     except BaseException as error:
         fail(f"netlist build failed: {error!r}, see {build_dir / 'build.log'}")
-    print(f"gate: netlist built in {time.monotonic() - started:.0f} s")
+    print(f"gate: {arguments.variant} netlist built in {time.monotonic() - started:.0f} s")
 
     # cases
     failures = []
@@ -107,20 +115,21 @@ def main():
                 build_dir=build_dir,
                 test_dir=run_dir,
                 results_xml=str(results),
-                extra_env={"KHB_SCRUBBER": "1", "KHB_TRIPLICATE": "1", "KHB_SEED": "1", "KHB_NETLIST": "1"},
+                extra_env={**VARIANTS[arguments.variant], "KHB_SEED": "1", "KHB_NETLIST": "1"},
                 log_file=run_dir / "sim.log",
             )
         except BaseException:
             pass
         message = verdict(results, testcase)
         state = "passed" if message is None else "FAILED"
-        print(f"gate: {testcase} {state} in {time.monotonic() - started:.0f} s, log {run_dir / 'sim.log'}")
+        print(f"gate: {arguments.variant} {testcase} {state} in {time.monotonic() - started:.0f} s, "
+              f"log {run_dir / 'sim.log'}")
         if message is not None:
             failures.append(message)
 
     if failures:
         fail("; ".join(failures))
-    print("gate: every case passed")
+    print(f"gate: every case passed on the {arguments.variant} netlist")
 
 
 if __name__ == "__main__":
