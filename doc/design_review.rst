@@ -388,21 +388,34 @@ the faults.
        A record of another column behind it is taken after its crossing has
        closed and is refused as late, with no truncation bit.
      - minor
-     - Partly. A column at its quota, or at its reserve with no pool left,
-       is taken without waiting. The other cases still wait.
-     - ``dv/unit/admission::refused_records_never_wait`` for the cases that
-       no longer wait
+     - A record is taken without waiting when the counts of the cycle before
+       the take refuse it by quota, by the pool (no capacity, full, or an
+       untrusted shared count) or by the threshold, unless a usage return or
+       an audit reload can reach its decision first. A record whose column has reached
+       the count cap of its crossing is taken without waiting once a decision
+       has seen the cap. It still reserves an entry when one is unreserved.
+     - ``dv/unit/admission::refused_records_never_wait`` (quota, and no
+       pool capacity), ``threshold_refusals_never_wait``,
+       ``pool_full_refusals_never_wait``, ``recount_refusals_never_wait`` and
+       ``count_cap_refusals_never_wait``. The last four fail before the fix,
+       each on a record of the refused column that waits while another
+       column's records meet a short prefetch.
    * - R3-15
      - A record taken without waiting because the counts of the previous
        cycle refuse it is refused when no entry is unreserved, although a
        usage return or a quota change in force at its decision would admit
        it.
      - minor
-     - Partly. A record whose column has a usage return in the cycle before
-       its take, the take cycle or the cycle after waits for an entry like
-       any other, because the return can reach its decision. A quota change
-       or an audit reload in force at the decision still leaves the record
-       refused.
+     - Partly. A record waits for an entry like any other when a usage
+       return can reach its decision (a return to its column in the cycle
+       before its take, the take cycle or the cycle after, or to any column
+       for the pool and threshold cases), or an audit reload issued from two
+       cycles before the take to the take cycle. A QUOTA or THRESHOLD change
+       that takes effect at the boundary next to a take in phase 7 or phase
+       0, and a bank back in service in the take cycle or the next, still
+       leave the record refused.
      - ``dv/unit/admission::quota_across_release_gap`` (the gap case of R3-1
-       with the columns at a quota of 64) for usage returns. None for quota
-       changes.
+       with the columns at a quota of 64) for usage returns, and the
+       admission checker's ``refusal_prediction_holds`` assertion in every
+       unit and top-level case. None for configuration changes and banks
+       back in service.

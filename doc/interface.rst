@@ -247,29 +247,69 @@ that became non-empty in between. Admission takes the offered record when one
 of these holds:
 
 #. The record is late.
-#. A decision in the cycle before would find usage(c) ≥ QUOTA[c], or usage(c)
-   ≥ 64 with a pool capacity of zero, and no usage return of column c takes
-   place in the cycle before the take, the cycle of the take or the cycle
-   after (see Usage return).
+#. Its decision will refuse it whatever its entry, judged from the counts of
+   the cycle before the take as listed below.
 #. A bank in service has an unreserved prefetched entry.
 #. No bank in service has a free entry.
 
-Otherwise the record waits. A record for an open crossing that is taken while
-a bank in service has an unreserved prefetched entry reserves one of them, in
-the bank that comes next in round robin among those banks. This holds for a
-record taken by the second condition as well.
-One round-robin pointer serves every crossing. It starts at bank 0 after
-reset, moves past the chosen bank at every reservation whatever the decision,
-and a bank that returns to service joins it in place. A reservation ends with
-the record's append or refusal three cycles after the take, and the entry can
-be reserved again from the next cycle. Only a record that reserved an entry
-can be admitted (condition 4 of the decision). A record taken by the fourth
+Otherwise the record waits. For a take in cycle t of a record of column c for
+crossing s, the second condition holds in each of the following cases, with
+usage, the shared count, QUOTA, THRESHOLD and the pool capacity (from the banks
+in service) as they are in cycle t−1:
+
+* usage(c) ≥ QUOTA[c], with no usage return to column c in cycles t−1 to t+1,
+* usage(c) ≥ 64 and a pool capacity of zero, with no usage return to column c
+  in cycles t−1 to t+1,
+* usage(c) ≥ 64 and a shared count that is not trusted and stays untrusted up
+  to cycle t+2, with no usage return to column c in cycles t−1 to t+1,
+* usage(c) ≥ 64, a trusted shared count, and shared ≥ pool capacity or a
+  failed threshold test, with no usage return to any column in cycles t−1 to
+  t+1,
+* 63 records of column c in crossing s, when the last decision of column c
+  that found its crossing at 63 records of column c, or brought it to 63, was
+  of a record for crossing s taken in cycle t−3 or earlier, and the write
+  pointer has not moved to s since.
+
+The first four cases also require that no audit reload is issued in cycles
+t−2 to t (see Usage reload). A usage return counts here when it returns at
+least one record to a column. The shared count stays untrusted up to cycle
+t+2 when t−1 lies in cycles e to e+13 of the recount that started last, in
+cycle e (see Counter upsets). A decision that reads the column-count codeword
+uncorrectable finds no count.
+
+Admissions between cycle t−1 and the decision only raise usage and the shared
+count, and the excluded returns and reloads are the only other changes of the
+counts, so each case still holds at the decision, with two exceptions. A QUOTA
+or THRESHOLD change that takes effect at a boundary applies to the decisions
+of takes in the phase 7 before it and the phase 0 after it, and a bank can
+return to service in cycle t or t+1.
+
+A record for an open crossing that is taken while a bank in service has an
+unreserved prefetched entry reserves one of them, in the bank that comes next
+in round robin among those banks. This holds for a record taken by the second
+condition as well, which is then decided like any other. One round-robin
+pointer serves every crossing. It starts at bank 0 after reset, moves past
+the chosen bank at every reservation whatever the decision, and a bank that
+returns to service joins it in place. A reservation ends with the record's
+append or refusal three cycles after the take, and the entry can be reserved
+again from the next cycle. Only a record that reserved an entry can be
+admitted (condition 4 of the decision). A record taken by the fourth
 condition is therefore refused unless it is late, and so is a record taken by
-the second condition with no unreserved entry, even when a quota change or an
-audit reload in force at its decision would have admitted it. A record whose
-bank leaves service before its decision is refused, and only a record decided
-while its bank was in service is appended to a bank that is quarantined
-afterwards.
+the second condition with no unreserved entry. In the two exceptions above,
+such a record is refused although its decision would have admitted it. A
+record whose bank leaves service before its decision is refused, and only a
+record decided while its bank was in service is appended to a bank that is
+quarantined afterwards.
+
+A record that its decision refuses for a reason other than its entry, but
+that none of the cases above covers, waits like an admissible one. This
+happens when the refusing count is reached by one of the records taken in
+cycles t−3 to t−1, inside the window of a usage return or an audit reload,
+when the shared count is not trusted at the decision but the recount that
+runs in cycle t−1 is past cycle e+13 or has not started, when a later
+decision of column c found another crossing at 63 records, and when the
+record is refused for an uncorrectable slot codeword or because its bank
+leaves service.
 
 A bank refills its prefetch when its link port is free of appends, splices and
 the crossing reader's reads, which come at most once in three cycles on one

@@ -18,6 +18,7 @@ module khb_admission
 
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
   localparam int PREFETCH_W = 2;
   localparam int SCALED_W = USAGE_W + THRESHOLD_UNITY;
 
@@ -72,7 +73,6 @@ module khb_admission
   logic reserve;
   logic placeable;
   logic [NUM_COLUMNS-1:0] entry_needless;
-  logic [NUM_COLUMNS-1:0] returning;
   column_record_t offered;
 
   always_comb begin
@@ -108,12 +108,12 @@ module khb_admission
   // A record waits for a prefetched entry only while some bank in service has a free one or
   // a list on its way from a started release. Counting those lists keeps a record whose usage
   // return is already visible to its decision from being taken before the splice and refused.
-  // Late records, records that no bank can place and records of a column that the previous
-  // cycle's counts refuse, with no usage return of the column on the way to their decision,
-  // go through to be counted. The last still reserve an entry when one is there.
+  // Late records, records that no bank can place and records that their decision refuses
+  // whatever the entry go through to be counted. The last still reserve an entry when one is
+  // there.
   assign any_free = |(bank_in_service & (bank_has_free | usage_bus.splice_coming));
   assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
-  assign placeable = offered_open && !(entry_needless[offered.column] && !returning[offered.column]);
+  assign placeable = offered_open && !entry_needless[offered.column];
   assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !placeable);
   assign take = record_bus.valid && record_bus.ready;
   assign reserve = take && offered_open && reservation_valid;
@@ -168,6 +168,7 @@ module khb_admission
   logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage;
   logic [USAGE_W-1:0] shared;
   logic shared_trusted;
+  logic untrusted_ahead;
   logic [USAGE_W-1:0] pool_capacity;
   slot_t slot_view;
   slot_select_t slot_error;
@@ -292,47 +293,40 @@ module khb_admission
       .usage(usage),
       .shared(shared),
       .shared_trusted(shared_trusted),
+      .untrusted_ahead(untrusted_ahead),
       .corrected(state_corrected),
       .uncorrectable(state_uncorrectable)
   );
 
   // pool shrinks by one bank for every bank out of service
   logic [BANK_W:0] banks_out;
+  logic [USAGE_W-1:0] capacity_now;
 
   always_comb begin
     banks_out = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       banks_out = banks_out + (BANK_W + 1)'(!bank_in_service[bank]);
     end
+    if (int'(banks_out) * BANK_DEPTH >= POOL) begin
+      capacity_now = '0;
+    end else begin
+      capacity_now = USAGE_W'(POOL - int'(banks_out) * BANK_DEPTH);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pool_capacity <= USAGE_W'(POOL);
-    end else if (int'(banks_out) * BANK_DEPTH >= POOL) begin
-      pool_capacity <= '0;
     end else begin
-      pool_capacity <= USAGE_W'(POOL - int'(banks_out) * BANK_DEPTH);
+      pool_capacity <= capacity_now;
     end
   end
 
-  // columns that a decision in this cycle refuses whatever the slot, for the next take
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_needless <= '0;
-    end else begin
-      for (int column = 0; column < NUM_COLUMNS; column++) begin
-        entry_needless[column] <= usage[column] >= active_config.quota[column] ||
-            (pool_capacity == '0 && usage[column] >= USAGE_W'(RESERVE));
-      end
-    end
-  end
-
-  // A usage return that lands between the counts of entry_needless and the decision of a take
-  // in this cycle can admit the record, so such a record waits for an entry like any other.
+  // usage returns on the way to a decision
   logic [NUM_COLUMNS-1:0] returning_now;
   logic [NUM_COLUMNS-1:0] returning_next;
-  logic [NUM_COLUMNS-1:0] returning_before;
+  logic returning_any_now;
+  logic returning_any_next;
 
   always_comb begin
     for (int column = 0; column < NUM_COLUMNS; column++) begin
@@ -345,15 +339,107 @@ module khb_admission
     end
   end
 
+  assign returning_any_now  = release_valid && release_amount != '0;
+  assign returning_any_next = usage_bus.release_valid && usage_bus.release_amount != '0;
+
+  logic reload_before;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      returning_before <= '0;
+      reload_before <= 1'b0;
     end else begin
-      returning_before <= returning_now;
+      reload_before <= audit_bus.reload_valid;
     end
   end
 
-  assign returning = returning_before | returning_now | returning_next;
+  // Threshold limit on usage, formed once on the shared side. With f = free - 1 and
+  // m = |k - 4|, held(c) passes exactly when held(c) <= f >> m for k < 4, or when
+  // held(c) <= f << m with m ones shifted in for k >= 4.
+  logic [USAGE_W-1:0] free_less_one;
+  logic [SCALED_W-1:0] held_limit;
+  logic [SCALED_W:0] usage_limit;
+  logic pool_full;
+
+  assign free_less_one = capacity_now + ~shared;
+  assign pool_full = shared >= capacity_now;
+
+  always_comb begin
+    if (threshold >= THRESHOLD_W'(THRESHOLD_UNITY)) begin
+      held_limit = ~(~SCALED_W'(free_less_one) << (threshold - THRESHOLD_W'(THRESHOLD_UNITY)));
+    end else begin
+      held_limit = SCALED_W'(free_less_one) >> (THRESHOLD_W'(THRESHOLD_UNITY) - threshold);
+    end
+  end
+
+  assign usage_limit = (SCALED_W + 1)'(held_limit) + (SCALED_W + 1)'(RESERVE);
+
+  // Refusals known from the counts of this cycle, for the take in the next. A usage return or
+  // audit reload that reaches the decision of that take can admit the record, so none may be
+  // on its way. Those that start in the take cycle itself are checked at the take.
+  logic [NUM_COLUMNS-1:0] column_refusal;
+  logic [NUM_COLUMNS-1:0] pool_refusal;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column_refusal <= '0;
+      pool_refusal   <= '0;
+    end else begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        column_refusal[column] <= !returning_now[column] && !returning_next[column] &&
+            !reload_before && !audit_bus.reload_valid &&
+            (usage[column] >= active_config.quota[column] ||
+            (usage[column] >= USAGE_W'(RESERVE) && (untrusted_ahead || capacity_now == '0)));
+        pool_refusal[column] <= !returning_any_now && !returning_any_next &&
+            !reload_before && !audit_bus.reload_valid && shared_trusted &&
+            usage[column] >= USAGE_W'(RESERVE) &&
+            (pool_full || (SCALED_W + 1)'(usage[column]) > usage_limit);
+      end
+    end
+  end
+
+  // count cap reached, noted per column with its crossing
+  logic cap_reached;
+  logic [NUM_COLUMNS-1:0] cap_noted;
+  logic [NUM_COLUMNS-1:0][CROSSING_W-1:0] cap_slot;
+  logic [NUM_COLUMNS-1:0] cap_match;
+  logic [CROSSING_W-1:0] next_crossing;
+
+  assign next_crossing = write_pointer + 1'b1;
+  assign cap_reached = decide_open && !slot_error.column_count &&
+      (!count_ok || (admit && slot_count == SLOT_COUNT_W'(SLOT_COUNT_CAP - 1)));
+
+  // A note is dropped in the last phase before its slot becomes the write crossing again, so it
+  // never meets a record of the new crossing.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_noted <= '0;
+    end else begin
+      for (int column = 0; column < NUM_COLUMNS; column++) begin
+        if (cap_reached && column_hit[column]) begin
+          cap_noted[column] <= 1'b1;
+        end else if (phase == LAST_PHASE && cap_slot[column] == next_crossing) begin
+          cap_noted[column] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      if (cap_reached && column_hit[column]) begin
+        cap_slot[column] <= stage2.entry.record.stamp;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int column = 0; column < NUM_COLUMNS; column++) begin
+      cap_match[column] = cap_noted[column] && cap_slot[column] == offered.record.stamp;
+      entry_needless[column] = cap_match[column] || (!audit_bus.reload_valid &&
+          ((column_refusal[column] && !returning_next[column]) ||
+          (pool_refusal[column] && !returning_any_next)));
+    end
+  end
 
   // slot update for the write stage
   slot_select_t   decide_select;

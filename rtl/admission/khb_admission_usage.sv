@@ -14,6 +14,7 @@ module khb_admission_usage
     output logic [NUM_COLUMNS-1:0][USAGE_W-1:0] usage,
     output logic [USAGE_W-1:0] shared,
     output logic shared_trusted,
+    output logic untrusted_ahead,
     output logic [ADMISSION_STATE_COUNT_W-1:0] corrected,
     output logic [ADMISSION_STATE_COUNT_W-1:0] uncorrectable
 );
@@ -158,6 +159,7 @@ module khb_admission_usage
   logic [NUM_WORDS-1:0] counter_uncorrectable_first;
   logic [NUM_COUNTERS-1:0] first_bad;
   logic [NUM_COUNTERS-1:0] twin_bad;
+  logic [NUM_COUNTERS-1:0] twin_used;
   logic [NUM_COUNTERS-1:0] counter_load;
   logic [NUM_COUNTERS-1:0][USAGE_W-1:0] counter_next;
   logic [NUM_COUNTERS-1:0][USAGE_W-1:0] first_value;
@@ -167,6 +169,7 @@ module khb_admission_usage
 
   assign first_bad = counter_uncorrectable[NUM_COUNTERS-1:0];
   assign twin_bad  = counter_uncorrectable[NUM_WORDS-1:NUM_COUNTERS];
+  assign twin_used = first_bad & ~twin_bad;
 
   // shared count recount, one column per cycle
   logic recount_start;
@@ -226,8 +229,12 @@ module khb_admission_usage
   // no pool decisions from the shared count between an upset and the end of its recount
   assign shared_trusted = !recount_active && !recount_start;
 
-  assign counter_load   = {increment || release_valid || reload_due || recount_last, usage_load};
-  assign counter_next   = {recount_last ? recount_next : shared_next, usage_next};
+  // still untrusted three cycles on, at the decision of a take in the next cycle
+  assign untrusted_ahead = recount_start ||
+      (recount_active && recount_column <= COLUMN_W'(NUM_COLUMNS - 4));
+
+  assign counter_load = {increment || release_valid || reload_due || recount_last, usage_load};
+  assign counter_next = {recount_last ? recount_next : shared_next, usage_next};
 
   // A word that reads uncorrectable is replaced by its twin and rewritten from it, so a double
   // error in one word never reaches a decision or the recount.
@@ -238,11 +245,11 @@ module khb_admission_usage
 
   always_comb begin
     for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
-      first_load[counter] = counter_load[counter] || (first_bad[counter] && !twin_bad[counter]);
+      first_load[counter] = counter_load[counter] || twin_used[counter];
       twin_load[counter] = counter_load[counter] || (twin_bad[counter] && !first_bad[counter]);
       first_next[counter] = counter_load[counter] ? counter_next[counter] : twin_value[counter];
       twin_next[counter] = counter_load[counter] ? counter_next[counter] : first_value[counter];
-      counter_value[counter] = (first_bad[counter] && !twin_bad[counter]) ? twin_value[counter] : first_value[counter];
+      counter_value[counter] = twin_used[counter] ? twin_value[counter] : first_value[counter];
     end
   end
 

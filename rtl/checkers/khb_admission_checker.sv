@@ -42,6 +42,10 @@ module khb_admission_checker
     input logic bank_ok,
     input logic slot_bad,
     input logic count_ok,
+    input logic quota_ok,
+    input logic reserve_ok,
+    input logic pool_ok,
+    input logic threshold_ok,
     input logic [NUM_COLUMNS-1:0] refused,
     input logic [NUM_COLUMNS-1:0] late,
     input logic release_valid,
@@ -209,6 +213,22 @@ module khb_admission_checker
       &in_service_take && !slot_bad &&
       count_ok && usage[decide_column] < active_config.quota[decide_column] &&
       int'(usage[decide_column]) < RESERVE |-> admit);
+
+  // A record let through as refused must be refused by more than its missing entry. Only a
+  // QUOTA or THRESHOLD change or a bank back in service between its counts and its decision
+  // may admit it.
+  refusal_prediction_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || state_lost)
+      decide_open && !placeable_decide && active_config.quota == $past(
+      active_config.quota, 3
+  ) && active_config.threshold == $past(
+      active_config.threshold, 3
+  ) && ($past(
+      bank_in_service
+  ) & ~$past(
+      bank_in_service, 3
+  )) == '0 |-> slot_bad || !count_ok || !quota_ok ||
+      !(reserve_ok || (shared_trusted && pool_ok && threshold_ok)));
 
   admitted_into_prefetched_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -125,11 +125,29 @@ class AdmissionModel:
     def shared(self):
         return sum(max(0, usage - RESERVE) for usage in self.usage)
 
-    def pool_refuses(self, column, banks_out):
+    def pool_refuses(self, column, banks_out, usage=None):
+        usage = usage or self.usage
         capacity = max(0, POOL - BANK_DEPTH * banks_out)
-        shared = self.shared()
-        held = self.usage[column] - RESERVE
+        shared = sum(max(0, value - RESERVE) for value in usage)
+        held = usage[column] - RESERVE
         return not (shared < capacity and threshold_allows(held, capacity - shared, self.threshold))
+
+    def count_refusal(self, column, usage, banks_out, shared_trusted):
+        # the reason the counts refuse the column whatever its slot and entry, or ""
+        # a trust of None is not known up to the decision, so the pool gives no reason
+        if usage[column] >= self.quota[column]:
+            return "quota"
+        if usage[column] < RESERVE:
+            return ""
+        if banks_out * BANK_DEPTH >= POOL:
+            return "pool or threshold"
+        if shared_trusted is None:
+            return ""
+        if not shared_trusted:
+            return "shared count not trusted"
+        if self.pool_refuses(column, banks_out, usage):
+            return "pool or threshold"
+        return ""
 
     def decide(self, column, record, pointers, banks_out, any_free, shared_trusted=True):
         write, trigger, expiry = pointers
@@ -146,12 +164,8 @@ class AdmissionModel:
             reason = "list codeword uncorrectable"
         elif slot.counts[column] >= SLOT_COUNT_CAP:
             reason = "slot count cap"
-        elif self.usage[column] >= self.quota[column]:
-            reason = "quota"
-        elif self.usage[column] >= RESERVE and not shared_trusted:
-            reason = "shared count not trusted"
-        elif self.usage[column] >= RESERVE and self.pool_refuses(column, banks_out):
-            reason = "pool or threshold"
+        elif counted := self.count_refusal(column, self.usage, banks_out, shared_trusted):
+            reason = counted
         elif not any_free:
             reason = "no free entry"
 

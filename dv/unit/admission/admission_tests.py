@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from admission_model import (
     ADMITTED,
+    BANK_DEPTH,
     COLUMN_W,
     CROSSING_W,
     LATE,
@@ -27,7 +28,9 @@ from admission_model import (
     SELECT_DROP,
     SLOT_COUNT_CAP,
     SLOT_COUNT_W,
+    THRESHOLD_UNITY,
     AdmissionModel,
+    is_open,
     select_list,
     unpack_link,
     unpack_slot,
@@ -121,6 +124,10 @@ class AdmissionBench:
         self.state_uncorrectable = 0
         self.state_corrected = 0
         self.never_wait = set()
+        self.must_take = False
+        self.must_take_offers = {}
+        self.cap_notes = {}
+        self.in_service_before = (1 << NUM_BANKS) - 1
 
     # stimulus helpers
 
@@ -321,6 +328,16 @@ class AdmissionBench:
             if self.wait > WAIT_LIMIT:
                 raise AdmissionError(f"cycle {self.cycle}: record offered for {self.wait} admission cycles")
 
+        # records refused whatever the entry are taken in the cycle they are offered
+        if offered and phase in ADMISSION_PHASES and self.must_take:
+            reason = self.refusal_known(*offered)
+            if reason:
+                self.must_take_offers[reason] = self.must_take_offers.get(reason, 0) + 1
+                if not self.signal("record_ready"):
+                    raise AdmissionError(
+                        f"cycle {self.cycle}: record of column {offered[0]} waits, although refused by {reason}"
+                    )
+
         # take and decision
         if offered and self.signal("record_ready"):
             if phase not in ADMISSION_PHASES:
@@ -335,6 +352,12 @@ class AdmissionBench:
             decision = self.model.decide(column, record, self.time.pointers(), banks_out, any_free, trusted)
             decision.take_cycle = self.cycle
             self.pending[self.cycle + TAKE_TO_WRITE] = decision
+            if (
+                decision.outcome != LATE
+                and decision.stamp not in self.model.bad_count_words
+                and decision.counts[column] >= SLOT_COUNT_CAP
+            ):
+                self.cap_notes[column] = (decision.stamp, self.cycle + TAKE_TO_WRITE)
             self.records.popleft()
             self.last_take = self.cycle
 
@@ -352,6 +375,13 @@ class AdmissionBench:
         self.sample_release(release_request, in_service)
         self.sample_reader(reader_request)
 
+        # a cap note ends before its slot opens for a new crossing
+        if phase == PHASES - 1:
+            opening = (self.time.write + 1) % NUM_SLOTS
+            for column in [column for column, note in self.cap_notes.items() if note[0] == opening]:
+                del self.cap_notes[column]
+        self.in_service_before = in_service
+
         splice_ready = self.signal("splice_ready")
         read_ready = self.signal("bank_read_ready")
         for bank in range(NUM_BANKS):
@@ -362,6 +392,31 @@ class AdmissionBench:
                 entry, expected = self.bank_reads[bank].popleft()
                 self.bank_expect[bank].append((self.cycle + RESPONSE_DELAY, entry, expected))
         self.check_bank_responses()
+
+    def refusal_known(self, column, record):
+        # the take conditions of the specification, from the counts of the cycle before
+        stamp = record & ((1 << CROSSING_W) - 1)
+        if not is_open(stamp, *self.time.pointers()):
+            return "late"
+        note = self.cap_notes.get(column)
+        if note and note[0] == stamp and self.cycle >= note[1]:
+            return "slot count cap"
+
+        # takes of the last three cycles are not decided yet
+        usage = list(self.model.usage)
+        for decision in self.pending.values():
+            if decision.outcome == ADMITTED:
+                usage[decision.column] -= 1
+        banks_out = NUM_BANKS - bin(self.in_service_before).count("1")
+        before = self.cycle - 1
+        starts = [upset for upset in self.counter_upsets if upset <= before]
+        if starts and before <= max(starts) + RECOUNT_STEPS - 3:
+            trusted = False
+        elif self.shared_trusted(before):
+            trusted = True
+        else:
+            trusted = None
+        return self.model.count_refusal(column, usage, banks_out, trusted)
 
     def shared_trusted(self, cycle):
         # each upset opens a recount of RECOUNT_STEPS cycles, and a later upset in it starts it again
@@ -1268,14 +1323,16 @@ async def readback_in_traffic(dut):
         raise AdmissionError(f"only {bench.readback_count} readbacks under traffic")
 
 
-async def full_rate(bench, crossings, columns=range(NUM_COLUMNS)):
+async def full_rate(bench, crossings, columns=range(NUM_COLUMNS), stamps=None):
     order = list(columns)
+    stamps = stamps or {}
     sent = 0
 
     def every_column(bench):
         nonlocal sent
         sent += 1
-        return order[sent % len(order)], bench.record(bench.time.write)
+        column = order[sent % len(order)]
+        return column, bench.record(stamps.get(column, bench.time.write))
 
     bench.source = every_column
     bench.offer = True
@@ -1419,6 +1476,7 @@ async def refused_records_never_wait(dut):
 
     # their records are taken in the cycle they are offered, ahead of the prefetch
     bench.never_wait = {off, full}
+    bench.must_take = True
     await full_rate(bench, 30, (busy[0], busy[1], off, busy[2], busy[0], full))
     await bench.finish()
     if bench.model.admitted[off] or bench.model.admitted[full] != RESERVE or not bench.model.refused[full]:
@@ -1426,6 +1484,108 @@ async def refused_records_never_wait(dut):
     if not all(bench.model.admitted[column] for column in busy) or bench.longest_wait == 0:
         raise AdmissionError(f"busy columns admitted {[bench.model.admitted[c] for c in busy]}, "
                              f"longest wait {bench.longest_wait}")
+
+
+async def refusals_taken_at_once(bench, order, reason, crossings=30, stamps=None):
+    # every record that the counts refuse is taken when offered, while the others meet a short prefetch
+    bench.must_take = True
+    bench.must_take_offers = {}
+    bench.longest_wait = 0
+    before = list(bench.model.admitted)
+    await full_rate(bench, crossings, order, stamps)
+    await bench.finish()
+    bench.must_take = False
+    offers = bench.must_take_offers.get(reason, 0)
+    bench.dut._log.info(f"{offers} records refused by {reason} taken at once, longest wait {bench.longest_wait}")
+    if offers < 4 or bench.longest_wait == 0:
+        raise AdmissionError(f"{offers} records refused by {reason}, longest wait {bench.longest_wait}")
+    return [after - start for after, start in zip(bench.model.admitted, before)]
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def threshold_refusals_never_wait(dut):
+    bench = AdmissionBench(dut, 52, latency=200)
+    await bench.start()
+    await bench.quarantine(0b1100)
+    hot, busy = (3, 9), (5, 11, 13)
+
+    # two hot columns meet the threshold with a third of the pool free
+    limit = model_limit(THRESHOLD_UNITY, hot, 2, 4000)
+    await bench.stream(limit[3] + limit[9] + 20, lambda index, time: hot[index % 2])
+    if not all(bench.model.refused[column] for column in hot) or bench.model.shared() >= POOL - 2 * BANK_DEPTH:
+        raise AdmissionError(f"hot columns hold {bench.model.usage}, shared {bench.model.shared()}")
+
+    admitted = await refusals_taken_at_once(bench, (busy[0], hot[0], busy[1], hot[1], busy[2]), "pool or threshold")
+    if admitted[3] or admitted[9] or not all(admitted[column] for column in busy):
+        raise AdmissionError(f"admitted {admitted}")
+
+
+@cocotb.test(timeout_time=900, timeout_unit="us")
+async def pool_full_refusals_never_wait(dut):
+    bench = AdmissionBench(dut, 53, latency=450)
+    await bench.start()
+    await bench.quarantine(0b1100)
+    await bench.change_config(lambda: bench.set_threshold(7))
+    busy = (9, 11, 13)
+
+    # four columns fill the pool of two banks, each up to its first refusal
+    for column, count in ((0, 976), (1, 166), (2, 76), (3, 66)):
+        await bench.stream(count, lambda index, time, column=column: column)
+    if bench.model.shared() != POOL - 2 * BANK_DEPTH or bench.model.usage[3] <= RESERVE:
+        raise AdmissionError(f"shared {bench.model.shared()}, usage {bench.model.usage[:4]}")
+
+    admitted = await refusals_taken_at_once(bench, (busy[0], 0, busy[1], 3, busy[2]), "pool or threshold")
+    if admitted[0] or admitted[3] or not all(admitted[column] for column in busy):
+        raise AdmissionError(f"admitted {admitted}")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def recount_refusals_never_wait(dut):
+    bench = AdmissionBench(dut, 54, latency=200)
+    await bench.start()
+    await bench.quarantine(0b1100)
+    hot, busy = 3, (9, 11, 13)
+    await bench.stream(100, lambda index, time: hot)
+
+    # upsets of check bits alone leave the value and start a recount each
+    shared_word = dut.u_admission.u_usage.u_shared.stored
+    for index in range(12):
+        bench.upset_counter(shared_word, (USAGE_W, USAGE_W + 1), ahead=20 + 40 * index)
+    await refusals_taken_at_once(bench, (busy[0], hot, busy[1], busy[2]), "shared count not trusted", crossings=64)
+    if not bench.model.refused[hot] or any(bench.model.refused[column] for column in busy):
+        raise AdmissionError(f"refused {bench.model.refused}")
+
+
+@cocotb.test(timeout_time=900, timeout_unit="us")
+async def count_cap_refusals_never_wait(dut):
+    bench = AdmissionBench(dut, 55, latency=100)
+    await bench.start()
+    await bench.quarantine(0b0111)
+    capped, busy = 5, (9, 11, 13)
+    crossing = (bench.time.write + 1) % NUM_SLOTS
+    while bench.time.write != crossing:
+        await bench.step()
+
+    # the crossing reaches the cap of one column, whose later records for it are refused
+    for _ in range(SLOT_COUNT_CAP):
+        bench.send(capped, crossing)
+    await bench.run_records()
+    admitted = await refusals_taken_at_once(
+        bench, (busy[0], capped, busy[1], busy[2]), "slot count cap", crossings=20, stamps={capped: crossing}
+    )
+    if admitted[capped] or bench.model.slot(crossing).counts[capped] != SLOT_COUNT_CAP:
+        raise AdmissionError(f"admitted {admitted}, count {bench.model.slot(crossing).counts[capped]}")
+
+    # the note ends with its crossing, so records of the slot's next crossing wait and are admitted
+    await bench.idle(PHASES * 120)
+    await bench.give_back_usage()
+    while bench.time.write != crossing:
+        await bench.step()
+    before = bench.model.admitted[capped]
+    await full_rate(bench, 8, (busy[0], capped, busy[1], busy[2]), {capped: crossing})
+    await bench.finish()
+    if bench.model.admitted[capped] - before < 2:
+        raise AdmissionError(f"{bench.model.admitted[capped] - before} records of the new crossing admitted")
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

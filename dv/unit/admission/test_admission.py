@@ -26,6 +26,10 @@ TESTS = [
     "banks_out_full_rate",
     "shared_count_double_error",
     "refused_records_never_wait",
+    "threshold_refusals_never_wait",
+    "pool_full_refusals_never_wait",
+    "recount_refusals_never_wait",
+    "count_cap_refusals_never_wait",
     "counter_words_in_one_cycle",
 ]
 
