@@ -80,6 +80,12 @@ checks the output.  The free points are these:
   ``REBUILD_CYCLES`` after the release of the crossing at the write pointer
   when the quarantine began, and at the latest ``REBUILD_LIMIT`` cycles
   after it, which allows for the sweep to start and STATUS to follow.
+  Until STATUS shows it, a bank with an uncorrectable word deposited may
+  already have left service, so a REFUSED read, a readback request or an
+  event is checked with every take since the last STATUS read open as in
+  ``bank_quarantined``.  A STATUS read given to ``apb_read`` that shows no
+  new quarantine settles those takes as admitted again, and one that was
+  seen refused meanwhile is an error.
 * the audit may reload the usage that an uncorrectable column-count word
   kept from being returned at any time from the release of that slot, and
   has reloaded it ``AUDIT_PASSES`` walker passes later.  A pass is taken to
@@ -154,6 +160,7 @@ COUNT_DELAY = 4
 LEAVE_REACH = 2
 REBUILD_CYCLES = BANK_DEPTH
 REBUILD_LIMIT = BANK_DEPTH + 2 * PHASES
+EVENT_DUE_CROSSINGS = 4
 AUDIT_PASSES = 2
 RECOUNT_CYCLES = 16
 AUDIT_TAIL = 48
@@ -549,6 +556,10 @@ class KhbModel:
         self.quarantine_may = 0
         self.quarantine_window = {}
         self.quarantine_dues = {}
+        self.status_read = 0
+        self.status_quarantined = 0
+        self.provisional = []
+        self.provisional_end = -INFINITY
         self.list_causes = []
         self.repairs = []
         self.passes_monitored = False
@@ -949,7 +960,7 @@ class KhbModel:
                     self.status_clears[bit].append(cycle)
             return False
         if address == ADDRESS_READBACK:
-            value = self.apb_read(cycle, data)
+            value = self._register_value(cycle, data)
             if value is None:
                 return True
             self.readbacks.append((data, value, cycle))
@@ -983,11 +994,19 @@ class KhbModel:
         """Expected PRDATA of a read completed in ``time``, or None for PSLVERR.
 
         The result supports ``value in result``: a ``Range`` for counters
-        and plain registers, a frozenset of allowed values for STATUS.
+        and plain registers, a frozenset of allowed values for STATUS.  A
+        STATUS read is taken as what the testbench saw of the banks, so
+        ``bank_quarantined`` and ``bank_restored`` for it come first.
         """
         cycle = as_cycle(time)
         if cycle >= self.now:
             cycle = self._cycle(cycle)
+        value = self._register_value(cycle, address)
+        if address == ADDRESS_STATUS:
+            self._status_seen(cycle)
+        return value
+
+    def _register_value(self, cycle: int, address: int):
         if address == ADDRESS_ID:
             return Range(ID_VALUE, ID_VALUE)
         if address == ADDRESS_STATUS:
@@ -1006,6 +1025,8 @@ class KhbModel:
             value = self.shadow.quota[(address - ADDRESS_QUOTA) // 4]
             return Range(value, value)
         if address in self.counters:
+            if ADDRESS_REFUSED <= address < ADDRESS_REFUSED + 4 * NUM_COLUMNS:
+                self._provisional_relax(cycle)
             return self.counter(address, cycle)
         return None
 
@@ -1400,7 +1421,7 @@ class KhbModel:
             return None if bound == INFINITY else bound + EXPIRY_DELAY
         return None
 
-    def _relax_takes(self, first: int, last: int, chosen=None, reason="bank left service") -> list:
+    def _relax_takes(self, first: int, last: int, chosen=None, reason="bank left service", drop=True) -> list:
         relaxed = []
         for take in reversed(self.takes):
             cycle = take.time.cycle
@@ -1418,13 +1439,48 @@ class KhbModel:
             self.total_low[column] -= 1
             if self._returned(take.crossing, column, False):
                 self.gone_low[column] -= 1
-            slot.drop_may |= 1 << column
+            if drop:
+                slot.drop_may |= 1 << column
             take.decision = Decision.EITHER
             take.reasons = take.reasons + (reason,)
             take.pulse = self.counters[ADDRESS_REFUSED + 4 * column].add(cycle + DECISION_DELAY,
                                                                          cycle + COUNT_DELAY, 0, 1)
             relaxed.append(take)
         return relaxed
+
+    def _provisional_relax(self, cycle: int) -> None:
+        """Opens every admitted take since the last STATUS read while a bank may leave service unseen."""
+        pending = self.quarantine_may & ~self.quarantined & ((1 << NUM_BANKS) - 1)
+        if not pending:
+            return
+        first = max(self.status_read - 1 - LEAVE_REACH, self.provisional_end + 1)
+        # an event or a count shows a refusal on its own, so no drop bit is loosened for it
+        self.provisional += self._relax_takes(first, cycle, reason="bank may have left service", drop=False)
+        self.provisional_end = max(self.provisional_end, cycle)
+
+    def _status_seen(self, cycle: int) -> None:
+        """Settles the provisional takes from a STATUS read that the testbench has passed on."""
+        # a new quarantine already opened every take since the read before
+        if self.quarantined & ~self.status_quarantined:
+            self.provisional = []
+        kept = []
+        for take in self.provisional:
+            taken = take.time.cycle
+            if taken >= cycle - 1 - LEAVE_REACH:
+                kept.append(take)
+                continue
+
+            # with the scrubber a bank can leave and return between two reads that far apart
+            if self.scrubber and cycle - taken >= REBUILD_CYCLES:
+                continue
+            if take.decision is Decision.EITHER:
+                self.resolve(take, True)
+            elif take.decision is Decision.REFUSE:
+                self._error(taken, f"record {take.record:#012x} of column {take.column} refused, but STATUS in "
+                            f"{Time.at(cycle)} shows that no bank left service")
+        self.provisional = kept
+        self.status_read = cycle
+        self.status_quarantined = self.quarantined
 
     def upset(self, time, memory: str, index: int, flipped_bits, slot: int | None = None,
               miscorrected: bool = False, undetected: bool = False, swept: bool = False) -> None:
@@ -1798,10 +1854,14 @@ class KhbModel:
             if not self.readbacks:
                 self._error(cycle, f"readback of {address:#05x} that was not requested")
                 return
-            expected_address, expected, _ = self.readbacks.popleft()
+            expected_address, expected, requested = self.readbacks.popleft()
             if address != expected_address or value not in expected:
                 self._error(cycle, f"readback {address:#05x}={value:#x}, expected "
                             f"{expected_address:#05x} in {expected}")
+            elif ADDRESS_REFUSED <= address < ADDRESS_REFUSED + 4 * NUM_COLUMNS:
+                # a clear after the request has dropped pulses that the value at the request still holds
+                if all(clear <= requested for clear in self.counters[address].clears):
+                    self.refusals_seen(requested, (address - ADDRESS_REFUSED) // 4, value)
         elif kind == SERVICE_REPORT:
             if not self.reports and self.report_merged and address == REPORT_ADDRESSES[0]:
                 self.report_merged -= 1
@@ -1996,6 +2056,7 @@ class KhbModel:
         return _range_of(caps or [RUN_CAPS[1]])
 
     def _complete(self, event: _Event, cycle: int) -> None:
+        self._provisional_relax(cycle)
         event.done_time = cycle
         self.event_cursor += 1
         summary = event.summary
@@ -2158,12 +2219,16 @@ class KhbModel:
         """The event link has drained, so every trigger still open was lost.
 
         Call it only when every accepted trigger has had time to send its
-        event; a later header of such a trigger is then an error.
+        event; a later header of such a trigger is then an error.  A trigger
+        whose window closed less than ``EVENT_DUE_CROSSINGS`` ago stays open,
+        because a latency raised after it holds the trigger pointer.
         """
-        self._cycle(time)
+        cycle = self._cycle(time)
         for event in self.events:
             if not event.accepted and event.header_time is None and event.done_time is None:
-                self._settle(event, False)
+                closed = self.close_at.get(event.crossings[-1])
+                if closed is not None and closed + EVENT_DUE_CROSSINGS <= cycle // PHASES:
+                    self._settle(event, False)
 
     def outstanding(self):
         """Events not yet complete on the link and service words not yet seen.
@@ -2289,7 +2354,7 @@ class KhbModel:
             if event.done_time is not None or not event.accepted:
                 continue
             closed = self.close_at.get(event.crossings[-1])
-            if closed is not None and closed + 4 <= cycle // PHASES:
+            if closed is not None and closed + EVENT_DUE_CROSSINGS <= cycle // PHASES:
                 self._error(cycle, f"event of tag {event.trigger.tag} (crossing "
                             f"{event.trigger.crossing & CROSSING_MASK}) never completed")
         for bank, due in self.quarantine_dues.items():

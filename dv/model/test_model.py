@@ -683,6 +683,34 @@ def test_open_trigger_settled_as_lost():
     assert model.finish(Time(71, 0)) == []
 
 
+def test_open_trigger_held_by_a_raised_latency_stays_open():
+    model = fresh(latency=4)
+    for index in range(32):
+        model.trigger(Time(10 + index, 1), index)
+    model.apb_write(Time(41, 2), ADDRESS_WINDOW, 3)
+    words = []
+    for index in range(32):
+        words += [encode_header(index, 6 + index, 1), encode_summary(index, False, False, False, 0, 0)]
+    cycle = Time(42, 0).cycle
+    for word in words:
+        model.output_credit(cycle, CHANNEL_EVENT)
+        assert model.output_word(cycle + 1, CHANNEL_EVENT, word) == []
+        cycle += 2
+        if word == words[1]:
+            edge = model.trigger(cycle, 0x77)
+            assert (edge.outcome, edge.crossing, edge.window) == (TriggerOutcome.EITHER, 38, 3)
+
+            # the pointer then holds at 38 until crossing 138, so crossing 40 closes in crossing 140
+            model.apb_write(cycle, ADDRESS_LATENCY, 100)
+    model.settle_open_triggers(Time(70, 0))
+    assert len(model.outstanding()[0]) == 1
+    model.settle_open_triggers(Time(143, 0))
+    assert len(model.outstanding()[0]) == 1
+    model.settle_open_triggers(Time(144, 0))
+    assert model.outstanding() == ([], [])
+    assert model.finish(Time(145, 0)) == []
+
+
 def test_trigger_at_pointer_511_after_reset():
     # crossing 511 is at the trigger pointer from crossing 0, so its event may leave at once
     model = fresh()
@@ -889,6 +917,9 @@ def walk_model(broken=("link1",)):
     model.send(Time(10, 6), 4, record(4, 10))
     assert model.take(Time(10, 7), 4).decision == Decision.ADMIT
     assert model.trigger(Time(14, 1), 0x44).crossing == 10
+
+    # STATUS still shows bank 1 in service after the takes
+    model.apb_read(Time(14, 2), ADDRESS_STATUS)
     return model
 
 
@@ -918,6 +949,7 @@ def test_link_word_of_free_entry_loses_nothing():
         model.send(Time(10, phase), column, record(column, 10))
         model.take(Time(10, phase), column)
     model.trigger(Time(14, 1), 0x45)
+    model.apb_read(Time(14, 2), ADDRESS_STATUS)
     words = [encode_header(0x45, 10, 1), encode_summary(0x45, False, False, False, 1, 1 << 6),
              encode_record(False, 5, record(5, 10))]
     problems = send_words(model, Time(16, 0), words)
@@ -958,6 +990,66 @@ def test_take_as_bank_leaves_service():
     assert model.take(Time(41, 1), 0).decision == Decision.REFUSE
     assert model.counter(ADDRESS_REFUSED, Time(43, 0)) == Range(1, 1)
     assert model.errors == []
+
+
+def unseen_quarantine_model():
+    # bank 3 may leave service at any time after the deposit, and STATUS last showed it in (20, 0)
+    model = fresh(latency=500)
+    model.upset(Time(1, 0), "link3", 100, [0, 1])
+    model.apb_read(Time(20, 0), ADDRESS_STATUS)
+    model.send(Time(20, 2), 3, record(1, 20))
+    take = model.take(Time(20, 2), 3)
+    assert take.decision == Decision.ADMIT
+    assert model.apb_write(Time(21, 0), 0x020, ADDRESS_REFUSED + 12) is False
+    assert take.decision == Decision.EITHER
+    return model, take
+
+
+def readback_refused(model, value):
+    model.output_credit(Time(21, 2), CHANNEL_SERVICE)
+    return model.output_word(Time(21, 4), CHANNEL_SERVICE, encode_service(SERVICE_READBACK, ADDRESS_REFUSED + 12,
+                                                                          value))
+
+
+@pytest.mark.parametrize("value", [0, 1])
+def test_refusal_before_status_shows_quarantine(value):
+    model, take = unseen_quarantine_model()
+    assert readback_refused(model, value) == []
+    assert take.decision == (Decision.ADMIT if value == 0 else Decision.REFUSE)
+    model.bank_quarantined(Time(22, 0), 3, since=Time(20, 0))
+    model.apb_read(Time(22, 0), ADDRESS_STATUS)
+    assert model.errors == []
+
+
+def test_refusal_without_quarantine_is_reported():
+    model, take = unseen_quarantine_model()
+    assert readback_refused(model, 1) == []
+    model.apb_read(Time(22, 0), ADDRESS_STATUS)
+    assert len(model.errors) == 1 and "no bank left service" in model.errors[0]
+
+
+def test_status_in_service_settles_open_takes():
+    model, take = unseen_quarantine_model()
+    assert model.counter(ADDRESS_REFUSED + 12, Time(21, 1)) == Range(0, 1)
+    model.apb_read(Time(22, 0), ADDRESS_STATUS)
+    assert take.decision == Decision.ADMIT
+    assert model.counter(ADDRESS_REFUSED + 12, Time(22, 1)) == Range(0, 0)
+    assert model.errors == []
+
+
+def test_event_before_status_shows_quarantine():
+    # latency 4: the record of crossing 20 is missing from its event, and only the next STATUS read tells
+    model = fresh(latency=4)
+    model.upset(Time(1, 0), "link3", 100, [0, 1])
+    model.apb_read(Time(19, 0), ADDRESS_STATUS)
+    model.send(Time(20, 0), 3, record(1, 20))
+    take = model.take(Time(20, 0), 3)
+    model.trigger(Time(24, 1), 0x47)
+    words = [encode_header(0x47, 20, 1), encode_summary(0x47, False, False, False, 0, 1 << 3)]
+    assert send_words(model, Time(26, 0), words) == []
+    assert take.decision == Decision.REFUSE
+    model.apb_read(Time(28, 0), ADDRESS_STATUS)
+    assert len(model.errors) == 1 and "no bank left service" in model.errors[0]
 
 
 def rebuild_model(scrubber=True):

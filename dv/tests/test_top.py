@@ -99,6 +99,7 @@ CASES = [
     ("top_random", "random_sweep_cedar"),
     ("top_random", "random_upsets_amber"),
     ("top_random", "random_upsets_birch"),
+    ("top_random", "random_upsets_dogwood"),
     ("top_random", "random_reset_amber"),
     ("top_random", "random_reset_birch"),
 ]

@@ -30,7 +30,7 @@ from scenario import (
     started,
 )
 from traffic import poisson, random_payload
-from upsets import SINGLE, RandomFlips
+from upsets import CLEAN, DOUBLE, SINGLE, Flip, RandomFlips, Word, code_of, flip, memory_handle, upset_source
 from words import CHANNEL_EVENT, CHANNEL_SERVICE, NUM_COLUMNS, NUM_SLOTS, OUTPUT_CREDITS, PHASES, SERVICE_READBACK
 
 RESERVE = 64
@@ -51,6 +51,10 @@ FLIP_GAP = 200
 FLIP_WEIGHTS = {"data": 30, "link": 25, "list": 15, "count": 10, "drop": 10, "timebase": 10}
 # four bank walker passes and an index pass on idle memories
 FINAL_PASS_CYCLES = 5 * 1024
+NUM_BANKS = 4
+# records waiting in the column FIFOs before a plant, so that reservations are in flight as the bank leaves
+PLANT_BACKLOG = 24
+PLANT_WAIT_LIMIT = 4000
 
 UNMAPPED = (0x008, 0x00C, 0x028, 0x030, 0x03C, 0x120, 0x13C, 0x170, 0x17C, 0x1B0, 0x1FC, 0x200, 0x7F0, 0xFFC)
 
@@ -611,6 +615,90 @@ class Stimulus:
                     f"up to {self.ready.longest} cycles, {len(env.service.words)} service words")
 
 
+class BankPlants:
+    """Double errors that take a bank out of service under heavy admission, with every REFUSED counter read after.
+
+    Plants alternate between the link word at the head of a bank's free list, which the bank's next pop reads,
+    and the free-list head register itself.  Only a later STATUS read shows that the bank has left service.
+    """
+
+    KINDS = ("link", "free_head")
+
+    def __init__(self, env, flips, rng):
+        self.env = env
+        self.flips = flips
+        self.rng = rng
+        self.planted = []
+
+    async def run(self, marks):
+        env = self.env
+        bench = env.bench
+        for number, mark in enumerate(marks):
+            await bench.wait_until(lambda: bench.cycle >= mark, max(1, mark - bench.cycle + 1), "plant point")
+            deadline = bench.cycle + PLANT_WAIT_LIMIT
+            await bench.wait_until(lambda: env.columns.backlog() >= PLANT_BACKLOG or bench.cycle >= deadline,
+                                   PLANT_WAIT_LIMIT + 1, "busy admission")
+            status = (await env.read(ADDRESS_STATUS)).read_data
+            if bench.in_reset or status is None:
+                continue
+            banks = [bank for bank in range(NUM_BANKS)
+                     if not (status | env.ever_quarantined << 4) >> (4 + bank) & 1]
+            if not banks:
+                continue
+            kind = self.KINDS[number % len(self.KINDS)]
+            bank = self.rng.choice(banks)
+            bench.actions.append(lambda bank=bank, kind=kind: self._plant(bank, kind))
+
+            # the reads are queued as one batch, so that no STATUS read can come between them
+            await bench.wait_crossings(2)
+            reads = [env.apb.submit(False, refused_address(column)) for column in range(NUM_COLUMNS)]
+            await reads[-1].done.wait()
+
+    def _plant(self, bank, kind):
+        if kind == "link":
+            self._plant_link(bank)
+            return
+        env = self.env
+        memory = f"free_head{bank}"
+        handle = memory_handle(env.dut, memory, 0)
+        code = code_of(memory)
+        if code.decode(int(handle.value))[0] != CLEAN:
+            return
+        bits = tuple(sorted(self.rng.sample(range(code.width), 2)))
+        flip(handle, bits)
+        self.planted.append((env.bench.cycle, memory, 0))
+        env.upset(memory, 0, bits, upset_source(memory))
+
+    def _plant_link(self, bank):
+        env = self.env
+        flips = self.flips
+        flips.poll()
+        memory = f"link{bank}"
+        status, head, _ = code_of(f"free_head{bank}").decode(int(memory_handle(env.dut, f"free_head{bank}", 0).value))
+        code = code_of(memory)
+        if status == DOUBLE or (memory, head) in flips.live:
+            return
+        clean = flips.read(memory, head)
+        if code.decode(clean)[0] != CLEAN:
+            return
+
+        # both flips are kept as one word that met two flips, like a random coincidence
+        word = Word(memory, head, clean)
+        for bit in sorted(self.rng.sample(range(code.width), 2)):
+            deposit = Flip("link", memory, head, bit, env.bench.cycle, upset_source(memory))
+            deposit.word = word
+            word.flips.append(deposit)
+            word.value ^= 1 << bit
+            flips.flips.append(deposit)
+        deposit.coincidence = True
+        word.double = True
+        flips.live[(memory, head)] = word
+        flips.coincidences.append(deposit)
+        flips.handle(memory, head).value = word.value
+        self.planted.append((env.bench.cycle, memory, head))
+        env.upset(memory, head, tuple(item.bit for item in word.flips), upset_source(memory))
+
+
 def excuse_cleared_counts(env):
     # the model marks a count that a clear met inside its counting window, and either value is then right
     for address, counter in env.model.counters.items():
@@ -689,11 +777,11 @@ async def random_sweep_cedar(dut):
     await sweep(dut, "random_sweep_cedar", 50000, 1)
 
 
-async def upsets(dut, name, cycles):
+async def upsets(dut, name, cycles, plants=0, status_crossings=8):
     env = await started(dut, name, cycles + 80000, **first_setting(name, 200))
     bench = env.bench
     scrubbed = variant_has_scrubber()
-    cocotb.start_soon(env.poll_status(8))
+    cocotb.start_soon(env.poll_status(status_crossings))
     stimulus = Stimulus(env, name)
 
     # one pointer copy can be outvoted only with triplication
@@ -707,18 +795,26 @@ async def upsets(dut, name, cycles):
                                  "a single flip is counted once for every read of its word until it is rewritten")
     stimulus.start()
     flips.start()
+    planter = BankPlants(env, flips, random.Random(named_seed(f"{name}/plants")))
+    if plants:
+        start = bench.cycle
+        marks = sorted(start + planter.rng.randint(cycles // 4, cycles * 3 // 4) for _ in range(plants))
+        cocotb.start_soon(planter.run(marks))
     await bench.cycles(cycles)
     flips.stop()
     await stimulus.wind_down()
     for flip in flips.coincidences:
         env.expect_unpredictable([ADDRESS_UNCORRECTABLE + 4 * flip.source],
                                  "two flips met in one word, which counts once for every read of it")
-    if flips.coincidences:
+    if flips.coincidences or planter.planted:
         for take in env.takes:
             if take.decision is Decision.EITHER:
                 reasons = ", ".join(take.reasons)
                 env.expect_unpredictable([refused_address(take.column)],
                                          f"two flips met in one word, so a decision is open ({reasons})")
+    if any(reason.startswith("bank") for take in env.takes for reason in take.reasons):
+        env.expect_unpredictable([ADDRESS_RUN_CAP_DROPS], "a record taken as its bank left service may have "
+                                                          "been refused, so the records past its run cap are open")
 
     # with the scrubber every single flip left in memory is found and rewritten on idle memories
     if scrubbed:
@@ -728,6 +824,9 @@ async def upsets(dut, name, cycles):
     stimulus.describe(await stimulus.totals())
     report(env, f"{len(flips.flips)} flips {dict(sorted(flips.by_kind().items()))}, {len(flips.coincidences)} met "
                 f"another in one word, errors left {found[SINGLE]} single, ever quarantined {env.ever_quarantined:#x}")
+    if plants:
+        report(env, f"double errors planted (cycle, word, entry) {planter.planted}")
+        bench.check(planter.planted, "no double error planted")
     bench.check(not residue, f"{len(residue)} words differ from the flips left in them, first {residue[:3]}")
     if scrubbed:
         bench.check(found[SINGLE] == 0, f"{found[SINGLE]} single errors left after the final scrub passes")
@@ -742,6 +841,12 @@ async def random_upsets_amber(dut):
 @cocotb.test()
 async def random_upsets_birch(dut):
     await upsets(dut, "random_upsets_birch", 50000)
+
+
+# banks leave service between STATUS reads, which come only every 64 crossings
+@cocotb.test()
+async def random_upsets_dogwood(dut):
+    await upsets(dut, "random_upsets_dogwood", 50000, plants=3, status_crossings=64)
 
 
 class ResetOutputs:
