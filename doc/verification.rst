@@ -129,7 +129,7 @@ Randomized mixes
 
 The directed cases keep their subjects apart. The cases of
 ``dv/tests/top_random.py`` mix them on fixed seeds with readable names (amber,
-birch, cedar), in both builds, and compare every output word, read value and
+birch, cedar, dogwood), in both builds, and compare every output word, read value and
 PSLVERR with the model.
 
 .. list-table::
@@ -154,18 +154,24 @@ PSLVERR with the model.
        in data, link, list, count and drop-mask words and, in the default
        build, pointer copies. With the scrubber no single error may be left
        after a final idle pass.
+   * - ``random_upsets_dogwood``
+     - The upset mix with STATUS read every 64 crossings, and three double
+       errors planted under heavy admission in the link word at the head of
+       a bank's free list or in the free-list head register, each followed by
+       a read of every REFUSED counter.
    * - ``random_reset_amber``, ``random_reset_birch``
      - Two or three resets at random cycles, some with an APB access in
        flight, with the access set up in the last reset cycle completed in the
        first cycle after it, and the reset rules of the specification checked
        for records, triggers and credits sent before ``ready`` rises.
 
-Sixty further seeds were run once outside the suite. One of them, in the lite
-build with upsets, read REFUSED[3] as 1 where the model expected 0, after two
-flips had met in one link word of bank 3. The likely cause, which has not
-been confirmed, is that the model learns that a bank has left service only
-from a STATUS read, so it judges the refusals before that read as if every
-bank were in service. The README lists this as a known issue.
+Forty further seeds of the upset mix, twenty in each build, agreed with the
+model. An earlier seed had read REFUSED[3] as 1 where the model expected 0,
+because a bank left service at a free-list pop that only a later STATUS read
+showed. The model now leaves every admission since the last STATUS read open
+while a bank may have left service unseen, and settles them at the next
+STATUS read. ``random_upsets_dogwood`` reproduces that case in the default
+build.
 
 Coverage
 --------
