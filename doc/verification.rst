@@ -1527,21 +1527,21 @@ lite build).
 ============= ========= =========== ======================================
 build         cells     flip-flops  macros
 ============= ========= =========== ======================================
-default       117,957   16,150      63 (32 ``fakeram_256x64``,
+default       118,662   16,310      63 (32 ``fakeram_256x64``,
                                     31 ``fakeregfile_128x64``)
-lite          109,033   14,537      the same 63
+lite          109,618   14,697      the same 63
 ============= ========= =========== ======================================
 
-The trigger matcher is the largest unit, with 43,565 cells in the default
+The trigger matcher is the largest unit, with 43,506 cells in the default
 build. The three-copy check finds 36 triplicated registers with 318 bits and
 954 flip-flops, three per bit. The lite build has 318 flip-flops for them,
 one per bit.
 
 ``make timing`` times the default netlist in OpenSTA at 3,125 ps at the slow
 corner, on data pins only and with an ideal clock, and fails on negative
-setup slack. The worst setup slack is +206.3 ps and the worst hold slack
-+32.3 ps, on the path from ``paddr`` to ``prdata``, and every unit meets the
-clock. This is before placement, with no wire delay. The liberty files of the
+setup slack. The worst setup slack is +196.2 ps, on the path from ``paddr``
+to ``prdata``, and the worst hold slack +32.3 ps, into a matcher register,
+and every unit meets the clock. This is before placement, with no wire delay. The liberty files of the
 fake macros have one typical corner, so macro paths use typical macro timing
 at every corner, in layout as well.
 
@@ -1600,16 +1600,16 @@ The flipped bit is deposited into the array of the ``fakeram_256x64`` model
 that holds the word, which is found by decoding the four data RAMs. Its
 bank's CORRECTED counter must count it.
 
-Both netlists pass every case. The cell counts are those of the simulated
-netlists.
+Both netlists pass every case. The figures below come from ``make synth``
+and ``make gate-sim`` run on the RTL that ships.
 
 ============= ========= ================ ============================ ==========================
 build         cells     ``ready`` rises  ``traffic``                  ``traffic_mix``
 ============= ========= ================ ============================ ==========================
-default       117,269   1,025 cycles     17 records sent, 2 refused,  298 records sent, 155
+default       118,662   1,025 cycles     17 records sent, 2 refused,  298 records sent, 155
                         after reset      27 delivered in 3 events,    delivered in 23 events,
                                          33 event words               9 overlaps, 201 event words
-lite          110,111   1,025 cycles     the same                     the same
+lite          109,618   1,025 cycles     the same                     the same
                         after reset
 ============= ========= ================ ============================ ==========================
 
@@ -1650,13 +1650,13 @@ unit at a time, and ``syn/pnr/pnr_report.py`` then reads the reports of every
 run and prints one table. ``make pnr UNITS="bank index"`` runs a subset, and
 ``make pnr-report`` prints the table again. Every unit runs from the same
 ``syn/pnr/config.mk`` and ``syn/pnr/khb_pnr.sdc``, and the make variable
-``KHB_UNIT`` selects the unit. The full design has 117,957 cells after
+``KHB_UNIT`` selects the unit. The full design has 118,662 cells after
 ``make synth``, past the 40,000 cells that one layout can take, so the block
 is laid out unit by unit. A unit whose ports are interfaces is laid out
 through a wrapper in ``syn/pnr/`` (``khb_<unit>_flat``) that gives each
 interface signal its own port, with the widths and parameters that the unit
 has in ``khb_top``. The four banks are the same module, so one bank stands
-for the four. The trigger matcher has 43,565 cells at full size, so it is
+for the four. The trigger matcher has 43,506 cells at full size, so it is
 laid out whole with a trigger queue of 8 entries instead of 32. The package
 takes that depth when ``KHB_LAYOUT_SIZE`` is defined, which only the layout
 configuration of the matcher does, and the matcher then has 37,603 cells
