@@ -86,6 +86,10 @@ checks the output.  The free points are these:
   ``bank_quarantined``.  A STATUS read given to ``apb_read`` that shows no
   new quarantine settles those takes as admitted again, and one that was
   seen refused meanwhile is an error.
+* a take in phase 7 before or phase 0 after a QUOTA or THRESHOLD change is
+  judged by the take rule with the configuration of the cycle before it.  A
+  record refused by that configuration may have been taken without an entry,
+  so one that its decision admits may still be refused.
 * the audit may reload the usage that an uncorrectable column-count word
   kept from being returned at any time from the release of that slot, and
   has reloaded it ``AUDIT_PASSES`` walker passes later.  A pass is taken to
@@ -1088,6 +1092,14 @@ class KhbModel:
                        capacity_high, maybe_trusted)
         tight = _admit(column, usage_high, slot.count_high[column], config.quota[column], config.threshold,
                        capacity_low, trusted)
+
+        # the take rule judges a record with the configuration of the cycle before the take, so across a QUOTA or
+        # THRESHOLD change it can be taken without an entry and refused although its decision admits it
+        judged = self._config_at(max(0, crossing - 1) if phase == 0 else crossing)
+        changed = judged.quota[column] != config.quota[column] or judged.threshold != config.threshold
+        if tight is None and changed and _admit(column, usage_high, slot.count_high[column], judged.quota[column],
+                                                judged.threshold, capacity_low, trusted):
+            tight = "taken without an entry across a configuration change"
         free, maybe_free = self._free_entry(cycle, usage_high)
         if not maybe_free:
             loose = tight = "no bank in service"

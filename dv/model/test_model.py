@@ -199,6 +199,21 @@ def test_quota_zero_and_small():
     assert (refused.low, refused.high) == (2, 2)
 
 
+def test_quota_raised_at_a_boundary_leaves_the_edge_takes_open():
+    model = fresh()
+    model.apb_write(Time(0, 1), ADDRESS_QUOTA + 4 * 2, 1)
+    model.send(Time(2, 3), 2, record(0, 2))
+    assert model.take(Time(2, 4), 2).decision == Decision.ADMIT
+    model.apb_write(Time(2, 5), ADDRESS_QUOTA + 4 * 2, 8)
+
+    # judged at quota 1 in the cycle before, decided at quota 8
+    decisions = []
+    for time in (Time(2, 7), Time(3, 0), Time(3, 1)):
+        model.send(time, 2, record(time.phase, time.crossing))
+        decisions.append(model.take(time, 2).decision)
+    assert decisions == [Decision.EITHER, Decision.EITHER, Decision.ADMIT]
+
+
 def test_count_cap_and_event():
     model = fresh()
     model.apb_write(Time(0, 1), ADDRESS_WINDOW, 1)

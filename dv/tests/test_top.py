@@ -85,6 +85,10 @@ CASES = [
     ("top_admission", "usage_word_double_error"),
     ("top_admission", "usage_counter_double_error"),
     ("top_admission", "usage_counter_double_error_twin_intact"),
+    # refusals next to columns that must lose nothing
+    ("top_isolation", "refusals_threshold"),
+    ("top_isolation", "refusals_pool"),
+    ("top_isolation", "refusals_count_cap"),
     # requests that meet
     ("top_meet", "config_write_in_phase_7"),
     ("top_meet", "status_clear_meets_credit_error"),
