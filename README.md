@@ -22,8 +22,9 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
 ## Features
 
 - 16 column ports with four credits each. Admission reserves 64 entries per column and shares a pool of 3,072 under a
-  threshold of 1/16 to 8 times the free pool and a quota per column. Refusals are counted per column and never stall
-  another column while every bank is in service. Usage counters and the shared count are held in two SECDED words each.
+  threshold of 1/16 to 8 times the free pool and a quota per column. Refusals are counted per column, and a record
+  that its decision will refuse is taken without waiting for a bank entry, so it holds back no other column. Usage
+  counters and the shared count are held in two SECDED words each.
 - Four single-port banks of 1,024 x 47 bits with SECDED data and link words and a coded free list. Each bank arbitrates
   its ports every cycle among append, read, release, prefetch and scrub. A crossing is released in O(1) by splicing its
   lists onto the free lists, and only once, because overlapping windows share one copy.
@@ -54,22 +55,22 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
 
 The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`, SymbiYosys with yices and boolector,
 eqy, Icarus Verilog 13, OpenSTA and OpenROAD-flow-scripts with its ASAP7 platform (`FLOW_HOME`). `.ci/run` installs
-cocotb 2.1.0 (the cocotb 2.1 of the requirements), pytest and pytest-xdist with pip. The test command is `make test`.
+cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is `make test`.
 
 | target | what it does | CI |
 | --- | --- | --- |
 | `make lint`, `make elab` | Verible format check, Verilator `-Wall` and slang, and Yosys structural checks, on both builds | yes |
-| `make test` | unit and top-level tests of both builds, instrumented for coverage (`COVERAGE=0` for plain builds) | yes |
+| `make test` | unit tests, and top-level tests of both builds, instrumented for coverage (`COVERAGE=0` for plain builds) | yes |
 | `make coverage-report` | line, branch and cover-point coverage of the last `make test` (`make coverage` runs both) | yes |
 | `make formal` | SymbiYosys proofs and covers at 2 banks of 16 entries | yes |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test | yes |
 | `make formal-entry` | bounded run of every entry ghost fact, about ten minutes | no |
 | `make synth`, `make timing` | ASAP7 synthesis of both builds, three-copy check, OpenSTA before placement | no |
-| `make gate` | default netlist in Icarus from X (`make gate-sim` reruns the simulation) | no |
+| `make gate` | default and lite netlists in Icarus from X, three cases each (`make gate-sim` reruns the simulations) | no |
 | `make pnr` | OpenROAD layout unit by unit and its result table (`make pnr-report`) | no |
 
 Synthesis, timing, gate level and layout belong to the release sign-off and take from minutes to hours, so they stay
-out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 117,957 cells, so
+out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 118,662 cells, so
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). Port budgets give the neighbouring register one third of
@@ -81,16 +82,17 @@ the period. `doc/verification.rst` gives the detail of every result below.
 | --- | --- | --- |
 | isolation | quiet columns lose nothing, hot-column drops and flags equal to the model | `make test` |
 | loss, at most 0.1% | 0 of 82,124 records dropped over 20,000 crossings | `make test` |
-| latency, 48 and 64 cycles | first event word after 12 cycles at most, service reply after 32 at most | `make test` |
+| latency, 48 and 64 cycles | first event word after 12 cycles at most and service reply after 32 at most in the target cases | `make test` |
 | upsets | 793 single flips, all 514 events and 2,083 records equal to the model | `make test` |
 | double errors | every double error that reaches an event flagged and counted | `make test` |
 | pointer copies | 1,024 wrong pointer-copy and 290 binding-copy values, output equal to the model | `make test` |
 | coverage, 90% | lines 99.8%, branches 99.4%, every cover point hit | `make coverage` |
-| formal | pointer copies, trigger order, matcher records, scrub write-back and bank shape proved; entry ghost bounded | `make formal` |
+| formal | pointer copies, trigger order, matcher records, header bound, single flips, scrub write-back and the bank's shape and held words proved, entry path bounded to 84 cycles | `make formal` |
+| entry ghost | every entry fact of both banks bounded to 30 cycles from reset | `make formal-entry` |
 | mutants | 33 rows, 31 killed, M19 waived, M33 equivalent | `make mutants` |
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
-| clock, 320 MHz | setup slack +206.3 ps and hold +32.3 ps before placement | `make timing` |
-| gate level | from X, control outputs known in all 1,539 cycles after reset, traffic case equal to the model | `make gate` |
+| clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
+| gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
 | layout | index, release, timebase, output, service, bank, ingress, registers and scrubber pass at WC and BC; admission passed at an earlier RTL; the matcher (queue of 8) misses BC hold by 8.2 ps | `make pnr` |
 
 ## Known issues
@@ -99,20 +101,23 @@ the period. `doc/verification.rst` gives the detail of every result below.
   because no run of its induction step decided within 18 minutes with any solver tried. The bank's shape and held link
   words are proved unbounded, the reuse of a spliced entry is only covered, and the path from admission to release is
   bounded to 84 cycles.
-- Refused records that wait: a record that will be refused can hold back other columns for up to 16 admission cycles,
-  so a record behind it can be refused as late with no truncation bit (design review R3-7).
-- Refusal at the decision: a record taken without waiting is refused when no entry is unreserved, even if a quota
-  change or audit reload in force at its decision would admit it (design review R3-15).
+- Refused records that wait: a record that will be refused still waits for an entry like an admissible one within
+  a cycle or two of a usage return or an audit reload, and in a few narrower cases that the specification lists
+  (design review R3-7). Waiting holds back the other columns for up to 16 admission cycles.
+- Refusal at the decision: a record taken without waiting is refused when no entry is unreserved, even if a QUOTA or
+  THRESHOLD change at the boundary next to its take, or a bank returning to service, would admit it (design review
+  R3-15).
+- Isolation at the shortest latency: the target is measured at latency 150. At latency 4, with the quiet columns at
+  0.25 records per crossing, a model of the take rule outside the suite left a quiet record late in about one run of
+  100 crossings in four, from round robin over six admission cycles per crossing alone. `top_isolation` runs at 0.1.
 - Banks out: each bank in service admits only about two records per crossing, because it refills its prefetch only
   after the appends that emptied it.
 - Uncounted double errors: one in a free-list register of a bank already quarantined, or in a trigger-queue entry that
   holds no trigger, is not counted in UNCORRECTABLE. Neither affects a record, and no test deposits one.
-- Model: one seed outside the suite (lite build with upsets) read REFUSED[3] as 1 against 0 expected, after two flips
-  met in one link word, probably because the model learns of a bank leaving service only from a STATUS read.
 - Unreached RTL: the default arms of the scrubber's rebuild and audit state machines. The common unit testbench is not
   measured for coverage.
 - Macro timing: the fake macros have one typical liberty corner, used at WC and BC.
-- Gate level: the traffic case is small (one window, no refusals, no upsets), and the lite netlist is not simulated.
+- Gate level: only a data word receives an upset in the netlists. Link, index and pointer-copy flips run at RTL only.
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
