@@ -47,12 +47,23 @@ First review
        splice onto a list that is empty after pops in flight loads head and
        tail without a link write. A pop in flight on the spliced entry takes
        the spliced head.
-     - ``dv/unit/bank::splice_with_pop_in_flight`` (free counts 0, 1 and 2
-       with a pop in flight) and ``dv/unit/bank::random_traffic``. The entry
-       checker asserts in every top-level test that a pop never takes a
-       listed entry. The formal entry proof at 2 banks of 16 entries is
-       bounded and ends before the first splice, so it does not cover this
-       case yet.
+     - ``dv/unit/bank::splice_with_pop_in_flight`` covers the first two
+       measures. It splices onto a free list that a pop in flight has just
+       emptied, with the pop in either stage of its link read, and onto a
+       tail while the pop of another entry is in flight.
+       ``dv/unit/bank::random_traffic`` adds splices beside pops of other
+       entries. In every unit and top-level test the bank checker asserts
+       that a splice never links onto a prefetched entry
+       (``splice_tail_is_free``), and the entry checker that a pop never
+       takes a listed entry. The third measure is taken in no test. A pop of
+       the free-list tail takes the count to zero at issue, so a splice while
+       that pop is in flight loads head and tail and writes no link. Only an
+       upset that the code cannot detect, such as a valid codeword of a
+       higher free count, can reach it. The bank checker asserts that a
+       splice never writes the link of an entry whose pop is in flight
+       (``splice_misses_pop_in_flight``). A k-induction proof of the same
+       fact at one bank of 16 entries did not decide within 20 minutes and
+       is not part of ``make formal``.
    * - DR-3
      - The receiver withholds event credits at latency 500. Buffers fill, an
        event cannot finish, release stops and the write pointer enters a slot

@@ -18,6 +18,11 @@ module khb_bank_checker
     input logic [1:0][ENTRY_W-1:0] prefetch_entries,
     input logic [ENTRY_W-1:0] free_tail,
     input logic splice_link_write,
+    input logic link1_pop,
+    input logic [ENTRY_W-1:0] link1_entry,
+    input logic link2_pop,
+    input logic link2_uncorrectable,
+    input logic [ENTRY_W-1:0] link2_entry,
     input logic append_valid,
     input logic splice_grant,
     input logic [LIST_COUNT_W-1:0] splice_count,
@@ -149,6 +154,12 @@ module khb_bank_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       splice_link_write |-> !(prefetch_fill != '0 && prefetch_entries[0] == free_tail) &&
       !(prefetch_fill == 2'd2 && prefetch_entries[1] == free_tail));
+
+  // a splice never writes the link of an entry whose pop is in flight
+  splice_misses_pop_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      splice_link_write |-> !(link1_pop && link1_entry == free_tail) &&
+      !(link2_pop && !link2_uncorrectable && link2_entry == free_tail));
 
   // slot grants
   one_data_operation :
