@@ -330,6 +330,12 @@ scrubber    183 of 186      91 of 93        the default arms of the audit and re
                                             machines
 =========== =============== =============== ==================================================
 
+The bank's free-list arm is reached only after an upset that the code cannot
+detect, because a pop of the free-list tail takes the free count to zero at
+its issue, and a splice onto an empty list writes no link (design review
+DR-2). The bank checker asserts this in every test
+(``splice_misses_pop_in_flight``).
+
 The default arm of the rebuild state machine cannot be taken, because its four
 states use every code of the 2-bit state. The default arm of the audit state
 machine is taken only from one of the three unused codes of its state, which no

@@ -114,8 +114,9 @@ the period. `doc/verification.rst` gives the detail of every result below.
   after the appends that emptied it.
 - Uncounted double errors: one in a free-list register of a bank already quarantined, or in a trigger-queue entry that
   holds no trigger, is not counted in UNCORRECTABLE. Neither affects a record, and no test deposits one.
-- Unreached RTL: the default arms of the scrubber's rebuild and audit state machines. The common unit testbench is not
-  measured for coverage.
+- Unreached RTL: the default arms of the scrubber's rebuild and audit state machines, and the free-list head arm for a
+  pop in flight on the tail while a splice writes its link, which only an upset that the code cannot detect reaches
+  (asserted in simulation, its proof undecided). The common unit testbench is not measured for coverage.
 - Macro timing: the fake macros have one typical liberty corner, used at WC and BC.
 - Gate level: only a data word receives an upset in the netlists. Link, index and pointer-copy flips run at RTL only.
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
