@@ -1697,6 +1697,13 @@ The clock is 3,125 ps (320 MHz). A clock uncertainty of 50 ps at setup covers
 the jitter of the source and the skew that the flow's clock-tree estimate
 leaves out, and 10 ps remains at hold.
 
+Hold repair after clock-tree synthesis and after global routing keeps a
+margin of 25 ps (``HOLD_SLACK_MARGIN``). Detailed routing changes the
+parasitics after the last repair, and without the margin one path of the
+matcher into an event RAM macro ended 8.2 ps short of hold at BC. The
+macro's clock pin sees the edge 13 ps after the register's, and the fake
+macro's typical liberty asks for 50 ps of hold.
+
 Every port of a unit meets a register of a neighbouring unit in ``khb_top``,
 or a register outside the block. The port budgets follow one rule for every
 unit and every port, with separate minimum and maximum delays.
@@ -1737,12 +1744,13 @@ Results
 ``make pnr`` gave the following. Cells are counted after the flow's synthesis
 (macros included), with the area of the placed instances, and slack in ps.
 The index, release, bank, ingress, registers, scrubber and matcher layouts
-used the RTL that ships. The timebase, output and service layouts come from an earlier
-run, and their RTL has not changed since. The admission layout used the RTL
-before admission reported the number of counter words found in one cycle,
-which adds a 6-bit count register behind a 34-bit popcount, and before a
-counter whose two words are both uncorrectable was decided from its first
-word, which changes one multiplexer select.
+used the RTL that ships. The timebase, output and service layouts come from an
+earlier run, and their RTL has not changed since. Only the matcher ran with
+the hold margin, and the other units passed without it. The admission layout
+used the RTL before admission reported the number of counter words found in
+one cycle, before a counter whose two words are both uncorrectable was decided
+from its first word, and before the take rule for records that their decision
+will refuse.
 
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 unit                size              cells  area   WC      WC     BC      BC     DRC  unrouted result
@@ -1760,7 +1768,7 @@ bank                one of four,      4,547  6,343  289.6   9.3    665.6   11.3 
 ingress             whole             15,698 2,224  677.1   36.6   852.0   25.4   0    0        pass
 regs                whole             11,670 1,543  36.2    63.3   532.0   37.2   0    0        pass
 scrubber            whole             9,594  1,340  758.4   32.4   891.0   22.1   0    0        pass
-matcher             whole, queue      37,603 5,755  120.4   22.8   590.9   -8.2   0    0        miss
+matcher             whole, queue      37,603 5,758  114.7   47.3   587.7   12.8   0    0        pass
                     of 8, 3 macros
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 
@@ -1770,12 +1778,10 @@ ahead and is registered there too. This took the earlier worst path (9.9 ps
 of setup slack after global routing, from ``audit_reload_column`` into the
 shared count) off the shared-count register.
 
-The matcher misses hold at BC by 8.2 ps on one path, from ``buffer_head`` of
-the crossing reader to the write address of the first event RAM macro. The
-macro's clock pin sees the edge 13 ps after the register's, and the fake
-macro's single typical liberty gives a hold time of 50 ps, which the flow's
-hold repair did not cover at BC. This was the first layout of the whole
-matcher. Admission has not been laid out again at the RTL that ships.
+The matcher passes in its second layout, the first with the hold margin.
+Its first layout, without the margin, missed hold at BC by 8.2 ps on the
+path from ``buffer_head`` of the crossing reader to the write address of the
+first event RAM macro.
 
 Run times
 ~~~~~~~~~
@@ -1785,7 +1791,8 @@ machine that was also running simulations and proofs, most of it in detailed
 routing. On four cores each, with two layouts and the simulations of other
 work running beside them, the ingress took about 66 minutes, the bank 44 and
 the registers 48, and the scrubber 31 beside admission. The matcher took 88
-minutes on eight cores, alone among the layouts but beside a CI run. The
+minutes on eight cores, alone among the layouts but beside a CI run, and 129
+minutes in its second layout beside synthesis, gate-level runs and tests. The
 timebase, output, service and release took 6 to 9 minutes each.
 
 CI run time

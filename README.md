@@ -93,7 +93,7 @@ the period. `doc/verification.rst` gives the detail of every result below.
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
-| layout | index, release, timebase, output, service, bank, ingress, registers and scrubber pass at WC and BC; admission passed at an earlier RTL; the matcher (queue of 8) misses BC hold by 8.2 ps | `make pnr` |
+| layout | index, release, timebase, output, service, bank, ingress, registers, scrubber and the matcher (queue of 8) pass at WC and BC, admission at an earlier RTL | `make pnr` |
 
 ## Known issues
 
@@ -122,9 +122,8 @@ the period. `doc/verification.rst` gives the detail of every result below.
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
-- Layout: the matcher misses hold at BC by 8.2 ps on one path into an event RAM macro, whose one typical liberty sets
-  a 50 ps hold that the flow's hold repair left open, in its first layout. Admission passed at an earlier RTL and has
-  not been laid out since its per-word upset count and its first-word rule for a counter with both words lost.
+- Layout: admission passed at an earlier RTL and has not been laid out since its per-word upset count, its first-word
+  rule for a counter with both words lost and its take rule for refused records.
 
 Release 1.0 is not named yet. It waits for a second matcher layout, an admission layout at the shipped RTL, and a fix
 of the refused records that wait (R3-7), which can leave an event without the truncation bit of a record refused as
