@@ -368,10 +368,10 @@ reserves are admitted, and the 16 reserves fit exactly in the last bank.
 Nothing waits for a bank that cannot supply an entry. With four banks out, or
 with no free entry left in the banks in service, every record is taken in the
 next admission phase and refused, so admission runs at six records per
-crossing and returns every credit. With three banks out the records of a
-column at or above its reserve, and with any number out the records of a
-column at its quota, are taken without waiting and refused, so they never hold
-back another column. A bank that returns to service after its
+crossing and returns every credit. Records that their decision will refuse
+for their column's counts, such as those of a column at or above its reserve
+with three banks out, are taken without waiting as described under Free
+entries. A bank that returns to service after its
 rebuild is chosen again from the cycle after it is in service. The pool
 capacity of a decision counts the banks in service in the cycle after the
 take.
