@@ -1286,11 +1286,12 @@ g_bank[b].u_bank.u_checker.release_meetings            corrections met by the re
 Proof sizes
 -----------
 
-The entry proof runs on the harness ``khb_proof_harness`` (``dv/formal``),
-which contains the timebase, admission, the crossing index, two banks, release
-and the crossing reader with their interfaces, and takes every other input from
-its ports. The pointer-copy and queue-order proofs run on the timebase or the
-trigger queue alone. Every proof reads ``khb_pkg`` with ``KHB_PROOF_SIZE``
+The entry proofs run on the harness ``khb_proof_harness`` (``dv/formal``),
+which contains the timebase, admission, the crossing index, two banks with
+their data and link walkers, release and the crossing reader with their
+interfaces, and takes every other input from its ports. The entry ghost proofs
+run on two banks alone, and the other proofs on harnesses of one or two units.
+Every proof reads ``khb_pkg`` with ``KHB_PROOF_SIZE``
 defined, which selects the proof sizes. The define changes only the base
 constants below, and every other size is derived from them as in the default
 build, so the 16 column reserves still equal one bank and the shared pool holds
