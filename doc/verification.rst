@@ -295,7 +295,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make test`` and ``make coverage-report``
-in CI over 278 tests, two of which were then marked as expected failures.
+in the CI run given under CI run time, over 366 tests, none of which failed
+or is marked as an expected failure.
 Every cover point of the test plan and every cover property of the bound
 checkers was hit. The 36 excluded lines are the constant functions that
 build the SECDED matrices and the check width (``khb_pkg``,
@@ -309,10 +310,10 @@ so its runs are not measured.
 =================================== ================= =================
 runs                                lines             branches
 =================================== ================= =================
-top level, default build            1,622 of 1,633    679 of 689
-top level, lite build               1,430 of 1,447    583 of 596
-unit tests                          1,541 of 1,589    641 of 675
-all runs merged                     1,629 of 1,633    685 of 689
+top level, default build            1,651 of 1,661    690 of 699
+top level, lite build               1,459 of 1,475    594 of 606
+unit tests                          1,569 of 1,617    651 of 685
+all runs merged                     1,657 of 1,661    695 of 699
                                     (99.8%)           (99.4%)
 =================================== ================= =================
 
@@ -1800,17 +1801,17 @@ CI run time
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``,
 ``make mutants``, ``make test`` and ``make coverage-report``, and prints the
-time of each. A run took 2,121 s in a clean clone on an 8-core machine that
-was laying out the trigger matcher on all eight cores at the same time, not
-counting the pip install. This is past the half hour that CI aims at.
+time of each. A run took 2,730 s in a clean clone on an 8-core machine that
+was laying out admission on all eight cores at the same time, not counting
+the pip install. This is past the half hour that CI aims at.
 
 ========================================================= ======
 step                                                      time
 ========================================================= ======
-``make formal FORMAL_JOBS=2``                             770 s
-``make mutants``                                          591 s
-``make test`` (347 tests)                                 708 s
-``make lint``, ``make elab`` and ``make coverage-report`` 52 s
+``make formal FORMAL_JOBS=2``                             819 s
+``make mutants``                                          818 s
+``make test`` (366 tests)                                 1,024 s
+``make lint``, ``make elab`` and ``make coverage-report`` 69 s
 ========================================================= ======
 
 The mutants and the proofs take most of the time. Running them with more
