@@ -1744,22 +1744,17 @@ Results
 
 ``make pnr`` gave the following. Cells are counted after the flow's synthesis
 (macros included), with the area of the placed instances, and slack in ps.
-The index, release, bank, ingress, registers, scrubber and matcher layouts
-used the RTL that ships. The timebase, output and service layouts come from an
-earlier run, and their RTL has not changed since. Only the matcher ran with
-the hold margin, and the other units passed without it. The admission layout
-used the RTL before admission reported the number of counter words found in
-one cycle, before a counter whose two words are both uncorrectable was decided
-from its first word, and before the take rule for records that their decision
-will refuse.
+Every layout used the RTL that ships. The timebase, output and service
+layouts come from an earlier run, and their RTL has not changed since. Only
+admission and the matcher ran with the hold margin, and the other units
+passed without it.
 
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 unit                size              cells  area   WC      WC     BC      BC     DRC  unrouted result
                                              (um2)  setup   hold   setup   hold
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 index               whole, 28 macros  11,963 9,607  97.6    62.6   567.0   25.1   0    0        pass
-admission           whole, earlier    18,530 2,397  152.2   7.5    602.6   14.3   0    0        pass
-                    RTL
+admission           whole             19,761 2,619  71.7    31.9   571.5   25.6   0    0        pass
 release             whole             1,714  252    381.5   36.0   719.1   28.5   0    0        pass
 timebase            whole             512    86     1,455.1 56.8   1,769.0 38.0   0    0        pass
 output              whole             473    80     716.6   87.1   871.3   39.0   0    0        pass
@@ -1773,11 +1768,11 @@ matcher             whole, queue      37,603 5,758  114.7   47.3   587.7   12.8 
                     of 8, 3 macros
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 
-The admission layout passes after two changes to its RTL. The audit reload is
-registered inside admission, and the usage return from release arrives a cycle
-ahead and is registered there too. This took the earlier worst path (9.9 ps
-of setup slack after global routing, from ``audit_reload_column`` into the
-shared count) off the shared-count register.
+Admission passed its first layouts only after two changes to its RTL. The
+audit reload is registered inside admission, and the usage return from
+release arrives a cycle ahead and is registered there too. This took the
+earlier worst path (9.9 ps of setup slack after global routing, from
+``audit_reload_column`` into the shared count) off the shared-count register.
 
 The matcher passes in its second layout, the first with the hold margin.
 Its first layout, without the margin, missed hold at BC by 8.2 ps on the
@@ -1787,13 +1782,15 @@ first event RAM macro.
 Run times
 ~~~~~~~~~
 
-The index took 88 minutes and admission 81 minutes on four cores of a
+The index took 88 minutes, and admission 81 minutes at an earlier RTL, on four cores of a
 machine that was also running simulations and proofs, most of it in detailed
 routing. On four cores each, with two layouts and the simulations of other
 work running beside them, the ingress took about 66 minutes, the bank 44 and
 the registers 48, and the scrubber 31 beside admission. The matcher took 88
 minutes on eight cores, alone among the layouts but beside a CI run, and 129
-minutes in its second layout beside synthesis, gate-level runs and tests. The
+minutes in its second layout beside synthesis, gate-level runs and tests.
+Admission at the RTL that ships took 63 minutes on eight cores beside a CI
+run. The
 timebase, output, service and release took 6 to 9 minutes each.
 
 CI run time

@@ -4,7 +4,7 @@ Koshiki-HB is a radiation-tolerant hit buffer and trigger matcher for the end-of
 readout chip. It takes 40-bit hit records from 16 pixel columns, holds up to 4,096 SECDED-protected records in four
 banks for a programmable trigger latency of up to 500 bunch crossings, and sends the records of every triggered window
 as one event on a 64-bit link that also carries register readback and upset reports on a second virtual channel. It
-runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing.
+runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing. This is release 1.0.
 
 ```
  column_valid/record[16] ──► ingress (16 x 4-entry FIFO, round robin) ──► admission
@@ -93,7 +93,7 @@ the period. `doc/verification.rst` gives the detail of every result below.
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
-| layout | index, release, timebase, output, service, bank, ingress, registers, scrubber and the matcher (queue of 8) pass at WC and BC, admission at an earlier RTL | `make pnr` |
+| layout, 320 MHz | every unit routed with no DRC at WC and BC, the matcher with a queue of 8; worst slack setup +36.2 ps (registers, WC), hold +9.3 ps (bank, WC) | `make pnr` |
 
 ## Known issues
 
@@ -122,9 +122,6 @@ the period. `doc/verification.rst` gives the detail of every result below.
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
-- Layout: admission passed at an earlier RTL and has not been laid out since its per-word upset count, its first-word
-  rule for a counter with both words lost and its take rule for refused records.
 
-Release 1.0 is not named yet. It waits for a second matcher layout, an admission layout at the shipped RTL, and a fix
-of the refused records that wait (R3-7), which can leave an event without the truncation bit of a record refused as
-late.
+None of these issues corrupts a delivered record or hangs the block. A record that is lost is counted in LATE or
+REFUSED, and a refused record also sets its truncation bit.
