@@ -93,7 +93,7 @@ the period. `doc/verification.rst` gives the detail of every result below.
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
-| layout, 320 MHz | every unit routed with no DRC at WC and BC, the matcher with a queue of 8; worst slack setup +36.2 ps (registers, WC), hold +9.3 ps (bank, WC) | `make pnr` |
+| layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +36.2 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
 
 ## Known issues
 
