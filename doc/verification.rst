@@ -1035,7 +1035,9 @@ covers is not reached within its depth.
 Reset and the relink sweep take steps 0 to 16. The first four covers fall inside
 the depth of ``entry_ghost_bmc``. The reuse of a spliced entry does not,
 because it needs every one of the 16 entries popped once, at most one pop
-every two cycles.
+every two cycles. The times below come from ``make formal`` in the CI run
+given under CI run time, and from ``make formal-entry`` for
+``entry_ghost_bmc``.
 
 .. list-table::
    :header-rows: 1
@@ -1050,12 +1052,12 @@ every two cycles.
      - Shape facts of both banks.
      - smtbmc yices
      - proved, k-induction of length 1
-     - 76 s
+     - 78 s
    * - ``entry_ghost_words``
      - Held-word facts of both banks, with the shape assumed.
      - smtbmc yices
      - proved, k-induction of length 1
-     - 13 s
+     - 15 s
    * - ``entry_ghost_bmc``
      - All facts of both banks, ghost included.
      - abc bmc3
@@ -1066,12 +1068,12 @@ every two cycles.
        of a listed word.
      - smtbmc yices
      - covers reached at steps 24 to 28, within depth 36
-     - 15 s
+     - 20 s
    * - ``entry_ghost_reuse``
      - The pop and append of a spliced entry.
      - smtbmc yices
      - cover reached at step 66, within depth 70
-     - 20 s
+     - 24 s
 
 ``make formal`` runs every task except ``entry_ghost_bmc``, which runs in
 ``make formal-entry`` outside CI because it takes about ten minutes.
