@@ -1800,17 +1800,16 @@ CI run time
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``,
 ``make mutants``, ``make test`` and ``make coverage-report``, and prints the
-time of each. A run took 2,730 s in a clean clone on an 8-core machine that
-was laying out admission on all eight cores at the same time, not counting
-the pip install. This is past the half hour that CI aims at.
+time of each. A run took 2,037 s in a clean clone on an 8-core machine with
+no other work, not counting the pip install. This is past the half hour that CI aims at.
 
 ========================================================= ======
 step                                                      time
 ========================================================= ======
-``make formal FORMAL_JOBS=2``                             819 s
-``make mutants``                                          818 s
-``make test`` (366 tests)                                 1,024 s
-``make lint``, ``make elab`` and ``make coverage-report`` 69 s
+``make formal FORMAL_JOBS=2``                             855 s
+``make mutants``                                          594 s
+``make test`` (366 tests)                                 523 s
+``make lint``, ``make elab`` and ``make coverage-report`` 65 s
 ========================================================= ======
 
 The mutants and the proofs take most of the time. Running them with more
