@@ -311,6 +311,14 @@ async def settle_and_judge(env, load, gaps, plan, hot, quiet, cause, phases, imm
     await env.finish()
 
 
+def probes(env, hot):
+    """The load, take, trigger and upset helpers of one case, with STATUS polled every crossing."""
+    helpers = ColumnLoad(env), TakeGaps(env), TriggerPlan(env), Upsets(env)
+    quiet = [column for column in range(NUM_COLUMNS) if column not in hot]
+    cocotb.start_soon(env.poll_status(1))
+    return (*helpers, quiet)
+
+
 async def take_banks_out(env, upsets, banks):
     for bank in banks:
         upsets.double_in_check(f"free_head{bank}", 0)
@@ -335,12 +343,7 @@ async def refusals_threshold(dut):
     env = await started(dut, "refusals_threshold", 40000, latency=LATENCY_MIN, window=BLOCK_WINDOW,
                         threshold=THRESHOLD_LOW, setup=hold_event_channel)
     bench = env.bench
-    load = ColumnLoad(env)
-    gaps = TakeGaps(env)
-    plan = TriggerPlan(env)
-    upsets = Upsets(env)
-    quiet = [column for column in range(NUM_COLUMNS) if column != THRESHOLD_HOT]
-    cocotb.start_soon(env.poll_status(1))
+    load, gaps, plan, upsets, quiet = probes(env, [THRESHOLD_HOT])
 
     # with the releases held the hot column climbs past its reserve until the threshold refuses it
     load.start_hot(THRESHOLD_HOT)
@@ -378,12 +381,7 @@ async def refusals_pool(dut):
     env = await started(dut, "refusals_pool", 40000, latency=LATENCY_MIN, window=BLOCK_WINDOW, quotas=quotas,
                         setup=hold_event_channel)
     bench = env.bench
-    load = ColumnLoad(env)
-    gaps = TakeGaps(env)
-    plan = TriggerPlan(env)
-    upsets = Upsets(env)
-    quiet = [column for column in range(NUM_COLUMNS) if column not in POOL_HOT]
-    cocotb.start_soon(env.poll_status(1))
+    load, gaps, plan, upsets, quiet = probes(env, POOL_HOT)
 
     # the hot columns fill up to their quotas while the releases are held
     for column in POOL_HOT:
@@ -426,12 +424,7 @@ CAP_TRIGGER_RATE = 1 / 3
 async def refusals_count_cap(dut):
     env = await started(dut, "refusals_count_cap", 40000, latency=CAP_LATENCY, window=CAP_WINDOW)
     bench = env.bench
-    load = ColumnLoad(env)
-    gaps = TakeGaps(env)
-    plan = TriggerPlan(env)
-    upsets = Upsets(env)
-    quiet = [column for column in range(NUM_COLUMNS) if column != CAP_HOT]
-    cocotb.start_soon(env.poll_status(1))
+    load, gaps, plan, upsets, quiet = probes(env, [CAP_HOT])
     await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle)) >= 0,
                            (CAP_LATENCY + 8) * PHASES, "trigger pointer running")
 
