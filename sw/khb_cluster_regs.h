@@ -1,0 +1,94 @@
+#ifndef KHB_CLUSTER_REGS_H
+#define KHB_CLUSTER_REGS_H
+
+/* register offsets from the compressor base */
+#define KHB_CLUSTER_ID                      0x000u
+#define KHB_CLUSTER_STATUS                  0x004u
+#define KHB_CLUSTER_CONTROL                 0x008u
+#define KHB_CLUSTER_EVENTS                  0x040u
+#define KHB_CLUSTER_RECORDS_IN              0x044u
+#define KHB_CLUSTER_CLUSTERS                0x048u
+#define KHB_CLUSTER_RAW_FIELDS              0x04Cu
+#define KHB_CLUSTER_OVERFLOW_RECORDS        0x050u
+#define KHB_CLUSTER_EMPTY_FIELDS            0x054u
+#define KHB_CLUSTER_PAYLOAD_WORDS           0x058u
+#define KHB_CLUSTER_FORMAT_ERRORS           0x05Cu
+#define KHB_CLUSTER_OVERFLOW_ERRORS         0x060u
+#define KHB_CLUSTER_PARITY_ERRORS           0x064u
+#define KHB_CLUSTER_CREDIT_ERRORS           0x068u
+#define KHB_CLUSTER_VOTE_DISAGREEMENTS      0x06Cu
+
+#define KHB_CLUSTER_ID_VALUE                0x4B484301u
+
+/* status, bits 4:1 clear when written with one */
+#define KHB_CLUSTER_STATUS_READY_SHIFT            0u
+#define KHB_CLUSTER_STATUS_READY_MASK             0x00000001u
+#define KHB_CLUSTER_STATUS_OVERFLOW_ERROR_SHIFT   1u
+#define KHB_CLUSTER_STATUS_OVERFLOW_ERROR_MASK    0x00000002u
+#define KHB_CLUSTER_STATUS_CREDIT_ERROR_SHIFT     2u
+#define KHB_CLUSTER_STATUS_CREDIT_ERROR_MASK      0x00000004u
+#define KHB_CLUSTER_STATUS_FORMAT_ERROR_SHIFT     3u
+#define KHB_CLUSTER_STATUS_FORMAT_ERROR_MASK      0x00000008u
+#define KHB_CLUSTER_STATUS_PARITY_ERROR_SHIFT     4u
+#define KHB_CLUSTER_STATUS_PARITY_ERROR_MASK      0x00000010u
+#define KHB_CLUSTER_STATUS_STARTED_SHIFT          5u
+#define KHB_CLUSTER_STATUS_STARTED_MASK           0x00000020u
+#define KHB_CLUSTER_STATUS_COMPRESSED_SHIFT       6u
+#define KHB_CLUSTER_STATUS_COMPRESSED_MASK        0x00000040u
+#define KHB_CLUSTER_STATUS_MODE_PENDING_SHIFT     7u
+#define KHB_CLUSTER_STATUS_MODE_PENDING_MASK      0x00000080u
+#define KHB_CLUSTER_STATUS_ERRORS_MASK            0x0000001Eu
+
+/* control, bits 31:1 must be written as zero */
+#define KHB_CLUSTER_CONTROL_COMPRESS_SHIFT  0u
+#define KHB_CLUSTER_CONTROL_COMPRESS_MASK   0x00000001u
+#define KHB_CLUSTER_CONTROL_RESET           0x00000001u
+
+/* counters saturate at 0xFFFF and clear on any write */
+#define KHB_CLUSTER_COUNTER_SHIFT           0u
+#define KHB_CLUSTER_COUNTER_MASK            0x0000FFFFu
+#define KHB_CLUSTER_NUM_COUNTERS            12u
+
+/* summary word bits that the compressor sets */
+#define KHB_CLUSTER_SUMMARY_COMPRESSED_SHIFT  50u
+#define KHB_CLUSTER_SUMMARY_COMPRESSED_MASK   0x0004000000000000ull
+#define KHB_CLUSTER_SUMMARY_ERROR_SHIFT       49u
+#define KHB_CLUSTER_SUMMARY_ERROR_MASK        0x0002000000000000ull
+
+/* fields of the payload bit stream, bit 0 first */
+#define KHB_CLUSTER_FIELD_KIND_SHIFT        0u
+#define KHB_CLUSTER_FIELD_KIND_MASK         0x3u
+#define KHB_CLUSTER_FIELD_EMPTY             0u
+#define KHB_CLUSTER_FIELD_HEAD              1u
+#define KHB_CLUSTER_FIELD_MEMBER            2u
+#define KHB_CLUSTER_FIELD_RAW               3u
+#define KHB_CLUSTER_FIELD_ERROR_SHIFT       2u
+#define KHB_CLUSTER_PAYLOAD_BITS            62u
+#define KHB_CLUSTER_TOT_BITS                4u
+
+#define KHB_CLUSTER_HEAD_BITS               32u
+#define KHB_CLUSTER_HEAD_OFFSET_SHIFT       3u
+#define KHB_CLUSTER_HEAD_OFFSET_MASK        0x00000018u
+#define KHB_CLUSTER_HEAD_COLUMN_SHIFT       5u
+#define KHB_CLUSTER_HEAD_COLUMN_MASK        0x000001E0u
+#define KHB_CLUSTER_HEAD_REGION_SHIFT       9u
+#define KHB_CLUSTER_HEAD_REGION_MASK        0x000FFE00u
+#define KHB_CLUSTER_HEAD_MASK_SHIFT         20u
+#define KHB_CLUSTER_HEAD_MASK_MASK          0x0FF00000u
+#define KHB_CLUSTER_HEAD_HIT_MAP_SHIFT      28u
+#define KHB_CLUSTER_HEAD_HIT_MAP_MASK       0xF0000000u
+
+#define KHB_CLUSTER_MEMBER_BITS             7u
+#define KHB_CLUSTER_MEMBER_HIT_MAP_SHIFT    3u
+#define KHB_CLUSTER_MEMBER_HIT_MAP_MASK     0x00000078u
+
+#define KHB_CLUSTER_RAW_BITS                48u
+#define KHB_CLUSTER_RAW_UNCORRECTABLE_SHIFT 3u
+#define KHB_CLUSTER_RAW_COLUMN_SHIFT        4u
+#define KHB_CLUSTER_RAW_COLUMN_MASK         0x00000000000000F0ull
+#define KHB_CLUSTER_RAW_RECORD_SHIFT        8u
+#define KHB_CLUSTER_RAW_RECORD_MASK         0x0000FFFFFFFFFF00ull
+
+#define KHB_CLUSTER_EMPTY_BITS              3u
+
+#endif
