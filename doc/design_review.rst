@@ -430,3 +430,120 @@ the faults.
        admission checker's ``refusal_prediction_holds`` assertion in every
        unit and top-level case. None for configuration changes and banks
        back in service.
+
+Cluster compressor
+------------------
+
+The plan of the cluster compressor was reviewed the same way, by a reviewer who
+read only the requirements, the plan and the hit buffer's link and event
+formats. Every fix below is part of the compressor as built. Test names are
+``module::testcase`` for the compressor's top-level cases in
+``dv/cluster/tests``, which run in both builds unless
+``dv/cluster/tests/test_cluster_top.py`` limits them, and
+``dv/cluster/finder::testcase`` for the finder's unit cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - CR-1
+     - The compressor and the hit buffer leave reset together. The
+       compressor grants its 16 credits at once, the hit buffer ignores them
+       while its ``ready`` is low, and both sides then wait for ever. A reset
+       of the compressor alone lets the sender keep its old credits and get
+       eight more, so the buffer overflows.
+     - serious
+     - Credits are granted only once the sender's ``in_ready`` is high, and
+       again after it falls and rises. A word that arrives without a credit
+       is dropped and counted.
+     - ``cluster_flow::ready_late``, ``ready_fall_idle``,
+       ``ready_fall_mid_traffic``, ``word_without_credit_at_rise`` and
+       ``word_without_credit_buffer_full``, and the chain test
+       ``dv/cluster/chain::hit_buffer_feeds_compressor`` of the hit buffer
+       feeding the compressor from one reset.
+   * - CR-2
+     - A record with its uncorrectable flag in the middle of an event goes
+       from the parser straight to the emitter, which cannot send it before
+       the event's header, while the hand-over waits for the records behind
+       it. The link hangs.
+     - serious
+     - Raw records stay in the context and are sent after the clusters.
+       Only records past the 64th go from the parser to the emitter.
+     - ``cluster_shapes::raw_flag_positions`` and ``raw_stamp_positions``,
+       with raw records at every position of events of 1, 64 and 65 records
+       while the previous event is being sent.
+   * - CR-3
+     - An upset in the receiver's read pointer makes a full buffer read as
+       empty, so nothing is popped and no credit returns. A flipped mask bit
+       lets a later record overwrite a member, which vanishes unflagged.
+     - serious
+     - Pointers, ownership, emitter and packer control and the field counts
+       are triplicated and voted every cycle. Buffers, the context store and
+       the seed keys carry parity, and an update never re-encodes a failed
+       word. The emitter pads or cuts to the announced count.
+     - ``cluster_upsets::upset_registers``, ``upset_buffers``,
+       ``upset_stores`` and ``upset_everything``, and
+       ``dv/cluster/finder::seed_upsets``.
+   * - CR-4
+     - A 64-record event followed by a 1-record event, repeated, fills both
+       contexts while the emitter drains the large one, so the compressor
+       takes about 0.52 words per cycle against a target of one.
+     - serious
+     - The target is one word per cycle for a steady stream of equal events
+       and at least one word every two cycles for any mix.
+     - ``cluster_targets::throughput_1``, ``throughput_8``,
+       ``throughput_32``, ``throughput_64`` and ``throughput_mix_64_1``.
+   * - CR-5
+     - The summary leaves at hand-over with its error flag clear, and a
+       parity failure or an early header is found later. The announced
+       field count also left members out.
+     - serious
+     - The field count is the input record count, because every record
+       yields one field. The summary flag covers the errors known at
+       hand-over, and later errors are marked by field error bits and empty
+       fields.
+     - ``cluster_errors::header_cuts_long_event`` (a cut after the summary
+       left), ``cluster_upsets::upset_stores`` (store parity failures in late
+       fields), and the emitter checker's assertion that an event's fields
+       equal its announced count.
+   * - CR-6
+     - Greedy 3 x 3 windows split lines of four regions along a column, so
+       the compression target fails on such a workload.
+     - minor
+     - The target's workload uses clusters inside a 2 x 2 block of regions.
+     - ``cluster_targets::compression``.
+   * - CR-7
+     - An event of no records is never handed over, because no last record
+       is taken.
+     - minor
+     - Hand-over comes once the summary and every announced record, possibly
+       none, are taken.
+     - ``cluster_shapes::empty_events``.
+   * - CR-8
+     - Bypass switched on at a header while the previous event is still
+       being sent puts the new header between the old event's payload
+       words.
+     - minor
+     - A header that finds a mode change pending waits until both contexts,
+       the emitter and the packer are empty. The summary marks a compressed
+       event.
+     - ``cluster_modes::bypass_switch`` and ``mode_change_pending``.
+   * - CR-9
+     - The seed table with member indices is about 5,200 bits per context,
+       above the RAM wrappers' threshold.
+     - minor
+     - Seed keys and masks stay in registers for the parallel compare. The
+       records sit in one context store behind the 1R1W RAM wrapper.
+     - ``make synth-cluster`` and ``make pnr-cluster``.
+   * - CR-10
+     - A latency counted from hand-over hides the time that the compressor
+       holds an event.
+     - minor
+     - Latency is counted from the event's last announced record on the
+       input.
+     - ``cluster_targets::header_latency``.
