@@ -10,15 +10,15 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
 # data files of every run group that the figures must include
-GROUPS = {
+HIT_BUFFER_GROUPS = {
     "default": "top-default-",
     "lite": "top-lite-",
     "units": "unit-",
 }
-REQUIRED_UNITS = ("unit-admission-", "unit-bank-", "unit-matcher-", "unit-scrubber-", "unit-output")
+HIT_BUFFER_UNITS = ("unit-admission-", "unit-bank-", "unit-matcher-", "unit-scrubber-", "unit-output")
 
 # test plan items and the cover properties that count them
-PLAN = [
+HIT_BUFFER_PLAN = [
     ("trigger landing on a crossing as it expires", ["trigger_on_expiring_crossing"]),
     ("back-to-back triggers with overlapping windows", ["back_to_back_overlapping_windows"]),
     ("scrub correction meets a read of the word", ["correction_meets_read"]),
@@ -51,6 +51,47 @@ PLAN = [
     ),
     ("rebuild start and end", ["rebuild_started", "rebuild_ended"]),
 ]
+
+CLUSTER_GROUPS = {
+    "default": "cluster-default-",
+    "lite": "cluster-lite-",
+    "units": "cluster-unit-",
+}
+CLUSTER_UNITS = ("cluster-unit-finder-",)
+CLUSTER_PLAN = [
+    ("sender ready rising late, and falling in mid-event", ["in_ready_rises_late", "in_ready_falls_mid_event"]),
+    ("word sent without a credit", ["word_without_credit"]),
+    ("events of no records, of 64 and past 64", ["empty_event", "full_context", "overflow_event_closed"]),
+    ("raw records", ["raw_record"]),
+    ("event cut by a header or a fall of ready", ["event_cut", "empty_field_sent"]),
+    ("requests that meet", ["handover_while_filling", "header_waits_for_context", "overflow_waits_for_emitter"]),
+    ("mode change under traffic", ["mode_to_bypass", "mode_to_compressed", "mode_change_waits"]),
+    ("upsets in buffers, stores and register copies",
+     ["receiver_parity_error", "store_parity_error", "vote_disagreement"]),
+    ("format errors and output credits past 8", ["format_error", "output_credit_past_eight"]),
+    ("service word beside a waiting event word", ["service_beside_event_word"]),
+    ("reset in mid-traffic", ["reset_mid_traffic"]),
+    ("every port in the first cycle after reset", ["after_reset_apb", "after_reset_output_credit", "after_reset_input_word"]),
+]
+
+BLOCKS = {
+    "hit_buffer": {
+        "design": "rtl/khb.f",
+        "checkers": "rtl/khb_checkers.f",
+        "groups": HIT_BUFFER_GROUPS,
+        "units": HIT_BUFFER_UNITS,
+        "plan": HIT_BUFFER_PLAN,
+        "exclusions": "dv/coverage/exclusions.txt",
+    },
+    "cluster": {
+        "design": "rtl/khb_cluster.f",
+        "checkers": "rtl/khb_cluster_checkers.f",
+        "groups": CLUSTER_GROUPS,
+        "units": CLUSTER_UNITS,
+        "plan": CLUSTER_PLAN,
+        "exclusions": "dv/coverage/cluster_exclusions.txt",
+    },
+}
 
 BRANCH_LINE_KINDS = ("if", "elsif", "else", "case")
 
@@ -130,7 +171,7 @@ def figure_text(figures):
     )
 
 
-def read_exclusions(path, design, measure):
+def read_exclusions(path, design, design_list, measure):
     if not path.exists():
         raise Failure(f"exclusion file {path.relative_to(REPOSITORY)} is missing")
     excluded = {}
@@ -143,7 +184,7 @@ def read_exclusions(path, design, measure):
             raise Failure(f"exclusion {number}: needs a file, a line and a reason")
         source, line = parts[0], parts[1]
         if source not in design:
-            raise Failure(f"exclusion {number}: {source} is not a design file of rtl/khb.f")
+            raise Failure(f"exclusion {number}: {source} is not a design file of {design_list}")
         if not line.isdigit() or not 1 <= int(line) <= len((REPOSITORY / source).read_text().splitlines()):
             raise Failure(f"exclusion {number}: {source} has no line {line}")
         if (source, int(line)) not in measure.lines:
@@ -152,18 +193,21 @@ def read_exclusions(path, design, measure):
     return excluded
 
 
-def report(data_folder, exclusion_file, uncovered_file):
+def report(block, data_folder, exclusion_file, uncovered_file):
     failures = []
-    design = listed("rtl/khb.f")
-    checkers = listed("rtl/khb_checkers.f")
+    design = listed(block["design"])
+    checkers = listed(block["checkers"])
+    groups_of_block = block["groups"]
     for source in design + checkers:
         if not (REPOSITORY / source).exists():
             raise Failure(f"source {source} is missing")
 
+    # the folder holds the data of every block, and each run group names its block
     data_files = sorted(data_folder.glob("*.dat")) if data_folder.is_dir() else []
+    data_files = [path for path in data_files if path.name.startswith(tuple(groups_of_block.values()))]
     if not data_files:
-        raise Failure(f"no coverage data in {data_folder}")
-    for group, prefix in list(GROUPS.items()) + [(name, name) for name in REQUIRED_UNITS]:
+        raise Failure(f"no coverage data of {block['design']} in {data_folder}")
+    for group, prefix in list(groups_of_block.items()) + [(name, name) for name in block["units"]]:
         if not any(path.name.startswith(prefix) for path in data_files):
             raise Failure(f"no coverage data from the {group.rstrip('-')} runs")
 
@@ -174,10 +218,10 @@ def report(data_folder, exclusion_file, uncovered_file):
         raise Failure(f"{len(stale)} data files are older than the sources, first {stale[0]}")
 
     merged = Measure()
-    groups = {group: Measure() for group in GROUPS}
+    groups = {group: Measure() for group in groups_of_block}
     covers = defaultdict(lambda: defaultdict(int))
     for data_file in data_files:
-        group = next(group for group, prefix in GROUPS.items() if data_file.name.startswith(prefix))
+        group = next(group for group, prefix in groups_of_block.items() if data_file.name.startswith(prefix))
         for fields, count in read_points(data_file):
             path = Path(fields["f"])
             try:
@@ -206,9 +250,9 @@ def report(data_folder, exclusion_file, uncovered_file):
         if not any(key[0] == source for key in merged.lines):
             failures.append(f"{source} has no coverage points in the data")
 
-    excluded = read_exclusions(exclusion_file, design, merged)
+    excluded = read_exclusions(exclusion_file, design, block["design"], merged)
 
-    print("coverage of the design files of rtl/khb.f")
+    print(f"coverage of the design files of {block['design']}")
     print()
     for source in structural:
         print(f"  {source} holds no always block, so it has no line or branch to count")
@@ -257,7 +301,7 @@ def report(data_folder, exclusion_file, uncovered_file):
     totals = defaultdict(int)
     for (source, label), counts in covers.items():
         totals[label] += sum(counts.values())
-    for item, labels in PLAN:
+    for item, labels in block["plan"]:
         print(f"  {item}")
         for label in labels:
             if label not in totals:
@@ -286,12 +330,15 @@ def report(data_folder, exclusion_file, uncovered_file):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="hit_buffer")
     parser.add_argument("--data", type=Path, required=True)
-    parser.add_argument("--exclusions", type=Path, default=REPOSITORY / "dv" / "coverage" / "exclusions.txt")
+    parser.add_argument("--exclusions", type=Path)
     parser.add_argument("--uncovered", type=Path, required=True)
     arguments = parser.parse_args()
+    block = BLOCKS[arguments.block]
+    exclusions = arguments.exclusions or REPOSITORY / block["exclusions"]
     try:
-        failures = report(arguments.data.resolve(), arguments.exclusions.resolve(), arguments.uncovered)
+        failures = report(block, arguments.data.resolve(), exclusions.resolve(), arguments.uncovered)
     except Failure as failure:
         failures = [str(failure)]
     for failure in failures:

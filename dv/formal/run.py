@@ -9,6 +9,8 @@ import time
 from pathlib import Path
 
 FORMAL_DIR = Path(__file__).resolve().parent
+LONG_TASKS = ["entry_scrub", "entry_release", "queue_upset", "entry_owner", "entry_scrub_cycle", "entry_cycle",
+              "cluster_record_once", "entry_ghost_shape"]
 
 
 def read_options(sby_file):
@@ -81,6 +83,8 @@ def main():
     args = parser.parse_args()
 
     names = args.tasks or sorted(path.stem for path in FORMAL_DIR.glob("*.sby"))
+    # longest tasks first, so that the pool ends together
+    names.sort(key=lambda name: LONG_TASKS.index(name) if name in LONG_TASKS else len(LONG_TASKS))
     build_dir = Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
 
