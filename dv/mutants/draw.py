@@ -32,11 +32,15 @@ UNITS = {
     "service": "dv/tests/test_top.py::test_top[default-register_readback]",
     "regs": "dv/tests/test_top.py::test_top[default-register_readback]",
     "scrubber": "dv/unit/scrubber/test_scrubber.py",
+    "cluster": "dv/cluster/tests/test_cluster_top.py::test_cluster_top[default-random_mix_amber]",
 }
 
 # files whose faults only a top-level case can reach, because the unit bench drives them neutral
 FILE_TESTS = {
     "rtl/scrubber/khb_scrub_audit.sv": "dv/tests/test_top.py::test_top[default-audit_repairs_usage]",
+    "rtl/cluster/khb_cluster_finder.sv": "dv/cluster/finder/test_finder.py::test_finder[default-random_events_stalls]",
+    "rtl/cluster/khb_cluster_tx.sv": "dv/cluster/tests/test_cluster_top.py::test_cluster_top[default-random_credit_return]",
+    "rtl/cluster/khb_cluster_regs.sv": "dv/cluster/tests/test_cluster_top.py::test_cluster_top[default-register_access]",
 }
 
 # fixed list of fault operators, tried in this order
@@ -69,7 +73,7 @@ def candidates(units):
     lines = []
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-            if path.name == "khb_pkg.sv":
+            if path.name in ("khb_pkg.sv", "khb_cluster_pkg.sv"):
                 continue
             relative = path.relative_to(ROOT)
             for number, text in enumerate(path.read_text().splitlines(), 1):

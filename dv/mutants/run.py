@@ -8,6 +8,7 @@ kills. The exit status is non-zero when any mutant run here is not killed.
 """
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -50,8 +51,9 @@ def run(row, build, wall_limit):
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
+    top, design = ("khb_cluster_top", "rtl/khb_cluster.f") if row["unit"] == "cluster" else ("khb_top", "rtl/khb.f")
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module",
-                           "khb_top", "-f", "rtl/khb.f"], cwd=copy, capture_output=True, text=True)
+                           top, "-f", design], cwd=copy, capture_output=True, text=True)
     if lint.returncode != 0:
         return "does not build"
 
@@ -64,7 +66,14 @@ def run(row, build, wall_limit):
     (copy / "pytest.log").write_text(test.stdout + test.stderr)
     if "build of" in test.stdout and "failed" in test.stdout:
         return "does not build"
-    if test.returncode == 1 and " failed" in test.stdout:
+    # A unit bench builds in its fixture, so a build that fails shows as a pytest error, never as a
+    # failed test. Only the closing line's counts decide.
+    summary = test.stdout.strip().splitlines()[-1] if test.stdout.strip() else ""
+    failures = re.search(r"(\d+) failed", summary)
+    errors = re.search(r"(\d+) errors?\b", summary)
+    if errors:
+        return "does not build or errored"
+    if test.returncode == 1 and failures:
         return "killed"
     if test.returncode == 0:
         return "survived"
@@ -81,7 +90,8 @@ def main():
 
     units = [unit for unit in arguments.units.split(",") if unit]
     ids = [name for name in arguments.ids.split(",") if name]
-    selected = list(rows(units, ids))
+    # rows whose test builds the whole hit buffer take longest, so they start first
+    selected = sorted(rows(units, ids), key=lambda row: 0 if row["test"].startswith("dv/tests/") else 1)
     waived = {line.split("\t")[0] for line in WAIVED.read_text().splitlines()[1:]} if WAIVED.exists() else set()
     build = Path(os.environ.get("KHB_BUILD_DIR", ROOT / "build")) / "mutants"
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
