@@ -5,7 +5,6 @@ import sys
 
 from tmr_check import CheckError, flop_outputs
 
-UNIT_MARK = "$khb_top."
 MACRO_PREFIX = "fake"
 
 
@@ -14,6 +13,7 @@ def main():
     parser.add_argument("--stat", required=True, help="yosys stat -json of the mapped design")
     parser.add_argument("--liberty", required=True, nargs="+")
     parser.add_argument("--output", required=True)
+    parser.add_argument("--top", default="khb_top")
     arguments = parser.parse_args()
 
     try:
@@ -24,13 +24,14 @@ def main():
         print(f"cell report: {error}", file=sys.stderr)
         return 1
 
+    unit_mark = f"${arguments.top}."
     rows = []
     for name, module in modules.items():
         name = name.lstrip("\\")
-        if UNIT_MARK in name:
-            unit = name.split(UNIT_MARK, 1)[1]
-        elif name == "khb_top":
-            unit = "khb_top (glue)"
+        if unit_mark in name:
+            unit = name.split(unit_mark, 1)[1]
+        elif name == arguments.top:
+            unit = f"{arguments.top} (glue)"
         else:
             continue
         counts = module.get("num_cells_by_type", {})

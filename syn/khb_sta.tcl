@@ -2,6 +2,10 @@ set netlist $::env(KHB_STA_NETLIST)
 set libs $::env(KHB_STA_LIBS)
 set sdc $::env(KHB_STA_SDC)
 set report $::env(KHB_STA_REPORT)
+set top khb_top
+if {[info exists ::env(KHB_STA_TOP)]} {
+  set top $::env(KHB_STA_TOP)
+}
 
 # A path end below a unit instance is named unit/cell/pin, and one in the top level cell/pin
 # or port, so the first name of a three-part path is the unit.
@@ -10,7 +14,7 @@ proc unit_of {pin_name} {
   if {[llength $parts] > 2} {
     return [lindex $parts 0]
   }
-  return khb_top
+  return $::top
 }
 
 proc summarize {delay} {
@@ -48,7 +52,7 @@ proc print_table {title summary} {
   return [join $lines "\n"]
 }
 
-proc run {netlist libs sdc report} {
+proc run {top netlist libs sdc report} {
   foreach lib $libs {
     if {![file readable $lib]} {
       error "liberty file not found: $lib"
@@ -56,7 +60,7 @@ proc run {netlist libs sdc report} {
     read_liberty $lib
   }
   read_verilog $netlist
-  link_design khb_top
+  link_design $top
   read_sdc $sdc
 
   # every data pin and port must be constrained
@@ -91,10 +95,15 @@ proc run {netlist libs sdc report} {
   puts $handle ""
   close $handle
 
-  # worst setup path of every unit
+  # worst setup and hold path of every unit
   foreach unit [lsort [dict keys $setup]] {
     set pin [lindex [dict get $setup $unit] 4]
     report_checks -path_delay max -to $pin -format full -fields {fanout slew cap} -digits 1 \
+      >> $report
+  }
+  foreach unit [lsort [dict keys $hold]] {
+    set pin [lindex [dict get $hold $unit] 4]
+    report_checks -path_delay min -to $pin -format full -fields {fanout slew cap} -digits 1 \
       >> $report
   }
 
@@ -104,7 +113,7 @@ proc run {netlist libs sdc report} {
   return $worst_setup
 }
 
-if {[catch {run $netlist $libs $sdc $report} worst_setup]} {
+if {[catch {run $top $netlist $libs $sdc $report} worst_setup]} {
   puts stderr "timing: $worst_setup"
   exit 1
 }

@@ -1,6 +1,14 @@
 yosys -import
 
 set out_dir $::env(KHB_SYN_OUT)
+set top khb_top
+if {[info exists ::env(KHB_SYN_TOP)]} {
+  set top $::env(KHB_SYN_TOP)
+}
+set file_list rtl/khb.f
+if {[info exists ::env(KHB_SYN_LIST)]} {
+  set file_list $::env(KHB_SYN_LIST)
+}
 set parameters $::env(KHB_SYN_PARAMS)
 set cell_libs $::env(KHB_CELL_LIBS)
 set macro_libs $::env(KHB_MACRO_LIBS)
@@ -20,9 +28,9 @@ foreach lib [concat $cell_libs $macro_libs] {
   read_liberty -lib -setattr liberty_cell $lib
 }
 
-read_slang -D KHB_FAKERAM --ignore-assertions --keep-hierarchy --top khb_top {*}$parameters \
-  -f rtl/khb.f
-hierarchy -check -top khb_top
+read_slang -D KHB_FAKERAM --ignore-assertions --keep-hierarchy --top $top {*}$parameters \
+  -f $file_list
+hierarchy -check -top $top
 
 # triplicated registers as elaborated
 select khb_tmr_reg*
@@ -31,7 +39,7 @@ select -clear
 
 # one netlist module per unit below the top
 set units {}
-foreach path [split [string trim [tee -q -s result.string select -list khb_top/c:*]] "\n"] {
+foreach path [split [string trim [tee -q -s result.string select -list $top/c:*]] "\n"] {
   set instance [lindex [split $path /] 1]
   if {[string index $instance 0] eq "\$"} {
     continue
@@ -40,12 +48,14 @@ foreach path [split [string trim [tee -q -s result.string select -list khb_top/c
 }
 set modules [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]
 set unit_modules {}
+set unit_mark "\$$top."
 foreach module $modules {
-  set split_at [string first "\$khb_top." $module]
+  set split_at [string first $unit_mark $module]
   if {$split_at < 0} {
     continue
   }
-  if {[lsearch -exact $units [string range $module [expr {$split_at + 9}] end]] >= 0} {
+  set unit [string range $module [expr {$split_at + [string length $unit_mark]}] end]
+  if {[lsearch -exact $units $unit] >= 0} {
     rtlil::set_attr -mod -uint $module keep_hierarchy 1
     lappend unit_modules $module
   }
@@ -55,8 +65,8 @@ if {[llength $unit_modules] != [llength $units]} {
 }
 
 # generic synthesis
-synth -top khb_top -flatten -noabc -run :fine
-synth -top khb_top -flatten -noabc -run fine:
+synth -top $top -flatten -noabc -run :fine
+synth -top $top -flatten -noabc -run fine:
 chformal -remove
 delete t:\$print
 opt -purge
@@ -90,6 +100,6 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # reports and netlist
 tee -o $out_dir/check.txt check -assert -mapped
-tee -o $out_dir/stat.txt stat -top khb_top {*}$lib_args
-tee -q -o $out_dir/stat.json stat -json -top khb_top
-write_verilog -noattr -noexpr -nohex -nodec $out_dir/khb_top.v
+tee -o $out_dir/stat.txt stat -top $top {*}$lib_args
+tee -q -o $out_dir/stat.json stat -json -top $top
+write_verilog -noattr -noexpr -nohex -nodec $out_dir/$top.v

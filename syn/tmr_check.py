@@ -7,11 +7,12 @@ import sys
 from collections import defaultdict
 
 REGISTER_MODULE = "khb_tmr_reg$"
-TOP = "khb_top"
 
 MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(")
 INSTANCE = re.compile(r"^\s+(\\\S+|\w+)\s+(\\\S+|\w+)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
+NET = r"(\\\S+ (?:\[\d+\])?|[A-Za-z_][\w$]*(?:\[\d+\])?)"
+ASSIGN = re.compile(rf"^\s*assign\s+{NET}\s*=\s*{NET}\s*;$")
 COPY_BIT = re.compile(r"^(.*)\.copy(?:\[(\d+)\])?$")
 
 
@@ -58,7 +59,7 @@ def flop_outputs(liberty_paths):
     return outputs
 
 
-def read_registers(path):
+def read_registers(path, top):
     with open(path) as handle:
         design = json.load(handle)
     registers = {}
@@ -66,19 +67,19 @@ def read_registers(path):
         if not name.startswith(REGISTER_MODULE):
             continue
         instance = name[len(REGISTER_MODULE):]
-        if not instance.startswith(TOP + "."):
+        if not instance.startswith(top + "."):
             raise CheckError(f"cannot place register module {name}")
         if "next" not in module["ports"] or "copy" not in module["netnames"]:
             raise CheckError(f"register module {name} has no next port or copy array")
         width = len(module["ports"]["next"]["bits"])
         stored = len(module["netnames"]["copy"]["bits"])
-        registers[instance[len(TOP) + 1:]] = (width, stored)
+        registers[instance[len(top) + 1:]] = (width, stored)
     if not registers:
         raise CheckError("no khb_tmr_reg instance found in the elaborated design")
     return registers
 
 
-def read_netlist(path):
+def read_netlist(path, top):
     modules = {}
     current = None
     instance = None
@@ -86,13 +87,19 @@ def read_netlist(path):
         for line in handle:
             found = MODULE.match(line)
             if found:
-                current = {"instances": []}
+                current = {"instances": [], "aliases": defaultdict(set)}
                 modules[plain(found.group(1))] = current
                 continue
             if current is None:
                 continue
             if line.startswith("endmodule"):
                 current = None
+                continue
+            found = ASSIGN.match(line)
+            if found:
+                left, right = plain(found.group(1).strip()), plain(found.group(2).strip())
+                current["aliases"][left].add(right)
+                current["aliases"][right].add(left)
                 continue
             found = INSTANCE.match(line)
             if found:
@@ -105,15 +112,26 @@ def read_netlist(path):
                     instance["pins"][found.group(1)] = found.group(2).strip()
                 elif line.strip() == ");":
                     instance = None
-    if TOP not in modules:
-        raise CheckError(f"module {TOP} not found in {path}")
+    if top not in modules:
+        raise CheckError(f"module {top} not found in {path}")
     return modules
 
 
-def copy_drivers(modules, flops):
+def same_net(aliases, net):
+    names = {net}
+    pending = [net]
+    while pending:
+        for other in aliases.get(pending.pop(), ()):
+            if other not in names:
+                names.add(other)
+                pending.append(other)
+    return names
+
+
+def copy_drivers(modules, flops, top):
     # full net name of every copy bit -> flip-flops whose output drives it
     drivers = defaultdict(set)
-    pending = [(TOP, "")]
+    pending = [(top, "")]
     while pending:
         module_name, prefix = pending.pop()
         for instance in modules[module_name]["instances"]:
@@ -121,11 +139,14 @@ def copy_drivers(modules, flops):
             if instance["type"] in modules:
                 pending.append((instance["type"], path + "."))
                 continue
+            # A single copy that drives a port directly is named after the port, and its copy net
+            # is only an alias of it.
             for pin in flops.get(instance["type"], ()):
                 net = plain(instance["pins"].get(pin, ""))
-                found = COPY_BIT.match(net)
-                if found:
-                    drivers[(prefix + found.group(1), found.group(2))].add(path)
+                for name in same_net(modules[module_name]["aliases"], net):
+                    found = COPY_BIT.match(name)
+                    if found:
+                        drivers[(prefix + found.group(1), found.group(2))].add(path)
     return drivers
 
 
@@ -135,12 +156,13 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--liberty", required=True, nargs="+")
     parser.add_argument("--copies", required=True, type=int, choices=(1, 3))
+    parser.add_argument("--top", default="khb_top")
     arguments = parser.parse_args()
 
     try:
         flops = flop_outputs(arguments.liberty)
-        registers = read_registers(arguments.registers)
-        drivers = copy_drivers(read_netlist(arguments.netlist), flops)
+        registers = read_registers(arguments.registers, arguments.top)
+        drivers = copy_drivers(read_netlist(arguments.netlist, arguments.top), flops, arguments.top)
     except (CheckError, OSError, ValueError, KeyError) as error:
         print(f"tmr check: {error}", file=sys.stderr)
         return 1
@@ -164,6 +186,15 @@ def main():
             failures.append(f"{path}: flip-flops on unexpected copy bits {sorted(extra)}")
         total_bits += width
         total_flops += sum(len(drivers[key]) for key in found)
+
+    # Aliases must not let one flip-flop stand for copies that synthesis merged.
+    held_bits = defaultdict(list)
+    for key, paths in drivers.items():
+        for path in paths:
+            held_bits[path].append(key)
+    for path, keys in sorted(held_bits.items()):
+        if len(keys) > 1:
+            failures.append(f"{path}: one flip-flop drives the copy bits {sorted(keys, key=str)}")
 
     for failure in failures:
         print(f"tmr check: {failure}", file=sys.stderr)

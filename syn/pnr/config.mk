@@ -7,7 +7,13 @@ KHB_FLAT_UNITS := timebase ingress admission index bank release scrubber output 
 
 ifneq ($(filter $(KHB_UNIT),$(KHB_FLAT_UNITS)),)
 export DESIGN_NAME = khb_$(KHB_UNIT)_flat
+KHB_LIST := rtl/khb.f
 KHB_WRAPPER := $(KHB_ROOT)/syn/pnr/$(DESIGN_NAME).sv
+else ifeq ($(KHB_UNIT),cluster)
+# the compressor is laid out whole in its default build, and its ports are flat already
+export DESIGN_NAME = khb_cluster_top
+KHB_LIST := rtl/khb_cluster.f
+KHB_WRAPPER :=
 else
 $(error unknown layout unit $(KHB_UNIT))
 endif
@@ -16,13 +22,19 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = khb
 export FLOW_VARIANT = $(KHB_UNIT)
 
-export VERILOG_FILES = $(addprefix $(KHB_ROOT)/,$(shell cat $(KHB_ROOT)/rtl/khb.f)) $(KHB_WRAPPER)
+export VERILOG_FILES = $(addprefix $(KHB_ROOT)/,$(shell cat $(KHB_ROOT)/$(KHB_LIST))) $(KHB_WRAPPER)
 export VERILOG_DEFINES = -D KHB_FAKERAM
 export SDC_FILE = $(KHB_ROOT)/syn/pnr/khb_pnr.sdc
 
 # the whole matcher fits one layout only with a shorter trigger queue
 ifeq ($(KHB_UNIT),matcher)
 export VERILOG_DEFINES += -D KHB_LAYOUT_SIZE
+endif
+
+# the compressor is past the cell budget of one layout with contexts of 64 records, so it is laid
+# out with contexts of 32
+ifeq ($(KHB_UNIT),cluster)
+export VERILOG_DEFINES += -D KHB_CLUSTER_LAYOUT_SIZE
 endif
 
 # synthesis
