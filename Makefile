@@ -21,11 +21,22 @@ PARAMS_lite := -GTRIPLICATE=0 -GSCRUBBER=0
 SLANG_PARAMS_default := -G TRIPLICATE=1 -G SCRUBBER=1
 SLANG_PARAMS_lite := -G TRIPLICATE=0 -G SCRUBBER=0
 
-.PHONY: all lint lint-format elab test coverage coverage-report mutants clean $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+# cluster compressor, a block of its own with one build option
+CLUSTER_TOP := khb_cluster_top
+CLUSTER_LIST := rtl/khb_cluster.f
+CLUSTER_CHECKER_LIST := rtl/khb_cluster_checkers.f
+CLUSTER_WAIVERS := rtl/lint/khb_cluster_waivers.vlt
+CLUSTER_PARAMS_default := -GTRIPLICATE=1
+CLUSTER_PARAMS_lite := -GTRIPLICATE=0
+SLANG_CLUSTER_PARAMS_default := -G TRIPLICATE=1
+SLANG_CLUSTER_PARAMS_lite := -G TRIPLICATE=0
+
+.PHONY: all lint lint-format elab test coverage coverage-report mutants clean $(addprefix lint-,$(VARIANTS)) \
+	$(addprefix elab-,$(VARIANTS)) $(addprefix lint-cluster-,$(VARIANTS)) $(addprefix elab-cluster-,$(VARIANTS))
 
 all: lint elab test
 
-lint: lint-format $(addprefix lint-,$(VARIANTS))
+lint: lint-format $(addprefix lint-,$(VARIANTS)) $(addprefix lint-cluster-,$(VARIANTS))
 
 # every source under rtl/ must be exactly what verible-verilog-format makes of it
 lint-format:
@@ -45,7 +56,12 @@ $(addprefix lint-,$(VARIANTS)): lint-%:
 		-f $(DESIGN_LIST) -f $(CHECKER_LIST)
 	$(SLANG) --quiet --top $(TOP) $(SLANG_PARAMS_$*) -f $(DESIGN_LIST) -f $(CHECKER_LIST)
 
-elab: $(addprefix elab-,$(VARIANTS))
+$(addprefix lint-cluster-,$(VARIANTS)): lint-cluster-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(CLUSTER_TOP) $(CLUSTER_PARAMS_$*) $(CLUSTER_WAIVERS) \
+		-f $(CLUSTER_LIST) -f $(CLUSTER_CHECKER_LIST)
+	$(SLANG) --quiet --top $(CLUSTER_TOP) $(SLANG_CLUSTER_PARAMS_$*) -f $(CLUSTER_LIST) -f $(CLUSTER_CHECKER_LIST)
+
+elab: $(addprefix elab-,$(VARIANTS)) $(addprefix elab-cluster-,$(VARIANTS))
 
 $(addprefix elab-,$(VARIANTS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -53,6 +69,14 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 		hierarchy -check -top $(TOP); proc; flatten; opt_clean; check -assert; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; stat -top $(TOP)" > /dev/null
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+$(addprefix elab-cluster-,$(VARIANTS)): elab-cluster-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/cluster-$*.log -p "read_slang --top $(CLUSTER_TOP) \
+		$(SLANG_CLUSTER_PARAMS_$*) -f $(CLUSTER_LIST); hierarchy -check -top $(CLUSTER_TOP); proc; flatten; \
+		opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+		stat -top $(CLUSTER_TOP)" > /dev/null
+	@echo "elab cluster-$*: no latch, loop, undriven or multiply driven net"
 
 # the suite runs instrumented by default, which costs little because the testbench dominates the run time
 COVERAGE ?= 1
@@ -68,10 +92,15 @@ coverage:
 	$(MAKE) test COVERAGE=1 || { $(MAKE) coverage-report; exit 1; }
 	$(MAKE) coverage-report
 
+# one report for each block, from the data of its own runs
 coverage-report:
 	@mkdir -p $(COVERAGE_DIR)
-	set -o pipefail; $(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR)/data \
-		--uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/report.txt
+	@status=0; set -o pipefail; \
+	$(PYTHON) dv/coverage/report.py --block hit_buffer --data $(COVERAGE_DIR)/data \
+		--uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/report.txt || status=1; \
+	$(PYTHON) dv/coverage/report.py --block cluster --data $(COVERAGE_DIR)/data \
+		--uncovered $(COVERAGE_DIR)/cluster_uncovered.txt | tee $(COVERAGE_DIR)/cluster_report.txt || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)
@@ -112,6 +141,32 @@ timing: synth-default
 		$(STA) -no_splash -exit syn/khb_sta.tcl > $(BUILD_DIR)/synth/default/sta.log 2>&1 \
 		|| { tail -n 5 $(BUILD_DIR)/synth/default/sta.log; exit 1; }
 	@sed -n '/^setup at/,$$p' $(BUILD_DIR)/synth/default/sta.log
+
+# the cluster compressor through the same scripts, with its own top and file list
+CLUSTER_SYN_DIR = $(BUILD_DIR)/synth/cluster-$*
+
+.PHONY: synth-cluster timing-cluster $(addprefix synth-cluster-,$(VARIANTS))
+
+synth-cluster: $(addprefix synth-cluster-,$(VARIANTS))
+
+$(addprefix synth-cluster-,$(VARIANTS)): synth-cluster-%:
+	@mkdir -p $(CLUSTER_SYN_DIR)
+	KHB_SYN_TOP=$(CLUSTER_TOP) KHB_SYN_LIST=$(CLUSTER_LIST) KHB_SYN_OUT=$(CLUSTER_SYN_DIR) \
+		KHB_SYN_PARAMS="$(SLANG_CLUSTER_PARAMS_$*)" KHB_CELL_LIBS="$(SYN_CELL_LIBS)" \
+		KHB_MACRO_LIBS="$(SYN_MACRO_LIBS)" KHB_DFF_LIB=$(SYN_DFF_LIB) \
+		$(YOSYS) -q -l $(CLUSTER_SYN_DIR)/yosys.log -c syn/khb_synth.tcl > /dev/null
+	$(PYTHON) syn/cell_report.py --top $(CLUSTER_TOP) --stat $(CLUSTER_SYN_DIR)/stat.json \
+		--liberty $(SYN_DFF_LIB) --output $(CLUSTER_SYN_DIR)/cells.txt
+	$(PYTHON) syn/tmr_check.py --top $(CLUSTER_TOP) --registers $(CLUSTER_SYN_DIR)/tmr_modules.json \
+		--netlist $(CLUSTER_SYN_DIR)/$(CLUSTER_TOP).v --liberty $(SYN_DFF_LIB) --copies $(COPIES_$*)
+
+timing-cluster: synth-cluster-default
+	KHB_STA_TOP=$(CLUSTER_TOP) KHB_STA_NETLIST=$(BUILD_DIR)/synth/cluster-default/$(CLUSTER_TOP).v \
+		KHB_STA_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" KHB_STA_SDC=syn/khb.sdc \
+		KHB_STA_REPORT=$(BUILD_DIR)/synth/cluster-default/timing.txt \
+		$(STA) -no_splash -exit syn/khb_sta.tcl > $(BUILD_DIR)/synth/cluster-default/sta.log 2>&1 \
+		|| { tail -n 5 $(BUILD_DIR)/synth/cluster-default/sta.log; exit 1; }
+	@sed -n '/^setup at/,$$p' $(BUILD_DIR)/synth/cluster-default/sta.log
 
 # proof harness at 2 banks of 16 entries, selected by KHB_PROOF_SIZE in khb_pkg
 FORMAL_HARNESS := dv/formal/khb_proof_harness.sv
@@ -154,13 +209,33 @@ $(addprefix gate-,$(VARIANTS)): gate-%: synth-%
 $(addprefix gate-sim-,$(VARIANTS)): gate-sim-%:
 	$(GATE_RUN)
 
+# compressor netlists, with further cocotb cases given as module:test in GATE_CLUSTER_TESTS
+GATE_CLUSTER_TESTS ?=
+GATE_CLUSTER_RUN = $(PYTHON) dv/cluster/gate/run.py --variant $* \
+	--netlist $(BUILD_DIR)/synth/cluster-$*/$(CLUSTER_TOP).v --cell-models $(CELL_MODEL_DIR) \
+	--build-dir $(BUILD_DIR)/gate/cluster-$* $(addprefix --test ,$(GATE_CLUSTER_TESTS))
+
+.PHONY: gate-cluster gate-sim-cluster $(addprefix gate-cluster-,$(VARIANTS)) $(addprefix gate-sim-cluster-,$(VARIANTS))
+
+gate-cluster: $(addprefix gate-cluster-,$(VARIANTS))
+
+gate-sim-cluster: $(addprefix gate-sim-cluster-,$(VARIANTS))
+
+$(addprefix gate-cluster-,$(VARIANTS)): gate-cluster-%: synth-cluster-%
+	$(GATE_CLUSTER_RUN)
+
+$(addprefix gate-sim-cluster-,$(VARIANTS)): gate-sim-cluster-%:
+	$(GATE_CLUSTER_RUN)
+
 # layout of one unit at a time with the openroad flow, outside ci
 PNR_UNITS := timebase output service release bank index admission ingress regs scrubber matcher
+# the whole cluster compressor is one more unit, run only when named in UNITS
+PNR_CLUSTER := cluster
 UNITS ?= $(PNR_UNITS)
 PNR_CORES ?= 4
 PNR_DIR := $(BUILD_DIR)/pnr
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS) $(PNR_CLUSTER))
 
 pnr:
 	@status=0; \
@@ -175,7 +250,7 @@ pnr-report:
 
 # Every run starts from an empty folder, so a report left by an earlier run can never stand in
 # for a stage that failed.
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+$(addprefix pnr-,$(PNR_UNITS) $(PNR_CLUSTER)): pnr-%:
 	rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) KHB_UNIT=$* \
@@ -187,3 +262,4 @@ flow-home:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }
 
 $(addprefix synth-,$(VARIANTS)) $(addprefix gate-sim-,$(VARIANTS)) $(addprefix pnr-,$(PNR_UNITS)): flow-home
+$(addprefix synth-cluster-,$(VARIANTS)) $(addprefix gate-sim-cluster-,$(VARIANTS)) pnr-$(PNR_CLUSTER): flow-home

@@ -1473,8 +1473,10 @@ Mutants
 ``make mutants`` applies every mutant of ``dv/mutants/mutants.tsv`` to its
 own copy of the tree and runs the test named in its row. A mutant is a
 one-line fault planted to test the tests, and it is never applied to the
-product. The table has 33 rows, of which 31 are killed by their tests. M19 is
-waived by reasoning and M33 is proved equivalent by eqy.
+product. The hit buffer has 33 rows, of which 31 are killed by their tests.
+M19 is waived by reasoning and M33 is proved equivalent by eqy. The rows of
+the cluster compressor, M36 to M65, are described in the compressor's
+verification document.
 
 The first 30 rows were drawn by ``dv/mutants/draw.py`` from the seed
 ``koshiki-first-draw`` before the scrubber existed. M31 to M34 were drawn from
@@ -1799,18 +1801,25 @@ CI run time
 -----------
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``,
-``make mutants``, ``make test`` and ``make coverage-report``, and prints the
-time of each. A run took 2,037 s in a clean clone on an 8-core machine with
-no other work, not counting the pip install. This is past the half hour that CI aims at.
+``make mutants``, ``make test`` and ``make coverage-report`` for both blocks,
+and prints the time of each. With the cluster compressor added, a run took
+2,640 s in a clean clone on an 8-core machine with no other work, not
+counting the pip install. That is past the 40 minutes that CI must stay
+under.
 
 ========================================================= ======
 step                                                      time
 ========================================================= ======
-``make formal FORMAL_JOBS=2``                             855 s
-``make mutants``                                          594 s
-``make test`` (366 tests)                                 523 s
-``make lint``, ``make elab`` and ``make coverage-report`` 65 s
+``make formal FORMAL_JOBS=4``                             606 s
+``make mutants`` (63 rows)                                1,065 s
+``make test`` (583 tests)                                 770 s
+``make lint`` and ``make elab``                           167 s
+``make coverage-report``                                  32 s
 ========================================================= ======
 
-The mutants and the proofs take most of the time. Running them with more
-jobs, on a machine of their own, is what would cut it.
+After that run, ``.ci/run`` runs the lint and elaboration targets with one job
+for each core, which took 55 s for both on the same machine, and the formal
+and mutant runners start their longest tasks first. ``make formal
+FORMAL_JOBS=4`` then took 291 s alone on the same machine, with the longest
+task (``entry_scrub``) at 279 s. No whole CI run has been made since these
+changes.

@@ -1,0 +1,221 @@
+Cluster compressor verification
+===============================
+
+The cluster compressor is verified against its own transaction-level
+reference model (``dv/cluster/model/khb_cluster_model.py``), written from the
+compressor specification and not from the RTL, with cocotb tests on
+Verilator. The top-level cases in ``dv/cluster/tests`` run in the default build
+and in the lite build (``TRIPLICATE=0``). The finder, the hardest unit, has
+its own testbench in ``dv/cluster/finder``. Concurrent assertions and cover
+properties sit in the checker modules of ``rtl/khb_cluster_checkers.f``, which
+are bound to the units in every simulation.
+
+Tests
+-----
+
+``make test`` runs the compressor's cases together with the hit buffer's, on
+fixed seeds, from random initial state and with the assertions on. Every
+top-level case checks each event twice. The scoreboard compares every output
+word with the model, and an unpacker written apart from the model's encoder
+turns the payload words back into records and compares them, as a multiset
+per event, with the records that were sent. Only the ToT values of pixels
+without a hit are left out of that comparison. Every case has a cycle
+watchdog.
+
+================================ ===============================================================
+test module                      contents
+================================ ===============================================================
+``cluster_smoke``                a few events and service words
+``cluster_registers``            register access, and an APB transfer in the first cycle after reset
+``cluster_shapes``               clusters at columns 0 and 15 and regions 0 and 2047, duplicate positions, mixed stamps, events of 0 to 256 records, raw records at every position
+``cluster_errors``               every malformed stream of the error table, with its counter
+``cluster_flow``                 ``in_ready`` late, falling and rising, words without a credit, credit starvation of each output channel, output credits past 8
+``cluster_modes``                bypass switched both ways under back-to-back events
+``cluster_reset``                reset in mid-traffic
+``cluster_ports``                every port in the first cycle after reset, a reset of the compressor alone, register edges and saturation, service parity, reserved summary bits
+``cluster_targets``              the targets below
+``cluster_upsets``               flips in every register copy, receiver buffer word, store word and seed key
+``cluster_random``               randomized mixes on the seeds amber, birch, cedar, dogwood and elder
+``dv/cluster/finder``            forwarding between back-to-back records, full clusters, array edges, full contexts, raw records, busy contexts, hand-over under back-pressure, cuts, reset, random events, one request per cycle
+``dv/cluster/chain``             the hit buffer feeding the compressor from one reset
+================================ ===============================================================
+
+The chain test places ``khb_top`` and ``khb_cluster_top`` on one clock and
+one reset with the hit buffer's output link wired to the compressor's input.
+It checks that both links start, that the compressor's output equals the model
+applied to the words that the hit buffer sent, and that every record sent to
+the hit buffer in a triggered window comes back from the unpacker.
+
+The upset cases deposit a flip about every 200 cycles. An event must equal
+the model or carry a field or summary error bit, every event must hold its
+announced number of fields, and the compressor must not stop. The lite build
+has one copy of each register, so its upset cases flip only memory words and
+seed keys.
+
+Targets
+~~~~~~~
+
+The figures were measured by ``make test`` (``cluster_targets``) and agree in
+both builds except for the service wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - target
+     - measured
+     - limit
+   * - throughput, equal events of 1, 8, 32 and 64 records
+     - 1.000 input words per cycle, the sender never waits after the first two events
+     - 1
+   * - throughput, 64 and 1 alternating
+     - 0.524 input words per cycle
+     - 0.5
+   * - header latency
+     - 6 cycles (no records), 7 (1 to 64 records), 6 (65 records)
+     - 8 cycles
+   * - compression
+     - 834 payload words for 1,768 record words (0.472), 108 events
+     - half
+   * - service wait
+     - at most 40 cycles, 41 in the lite build
+     - 64 cycles
+
+The compression workload is generated on a fixed seed. Cluster sizes of 1 to
+4 regions are drawn with weights 0.4, 0.3, 0.2 and 0.1 inside a 2 x 2 block,
+hit pixels per region likewise, a trigger comes in each crossing with
+probability 1/40, records of a crossing are shuffled, and ToT values of
+pixels without a hit are zero. The service wait is measured with report passes
+of 25 words while the event channel is saturated.
+
+Coverage
+--------
+
+``make coverage-report`` reports the compressor apart from the hit buffer
+(``--block cluster`` of ``dv/coverage/report.py``), over the design files of
+``rtl/khb_cluster.f`` and the data files of the compressor's runs, whose names
+start with ``cluster-``. The chain test records no coverage. The targets and
+rules are those of the hit buffer. Exclusions go in
+``dv/coverage/cluster_exclusions.txt``, which holds none.
+
+The test plan cover points are the properties of
+``rtl/checkers/khb_cluster_plan_cover.sv``, bound to ``khb_cluster_top``.
+
+Synthesis and timing
+--------------------
+
+``make synth-cluster`` synthesizes both builds to the ASAP7 slow corner with
+the hit buffer's script (``syn/khb_synth.tcl``, top and file list given by
+``KHB_SYN_TOP`` and ``KHB_SYN_LIST``), and ``make timing-cluster`` times the
+default netlist with OpenSTA against ``syn/khb.sdc`` at 3,125 ps, with an
+ideal clock and no wires. The context store maps to ten
+``fakeregfile_128x64`` macros. The figures below are for the RTL at the
+commit that resets the emitter's overflow record.
+
+=============== ========== ========== ========= =========
+unit            cells      flip-flops cells     flip-flops
+                (default)  (default)  (lite)    (lite)
+=============== ========== ========== ========= =========
+u_finder        33,982     4,256      33,660    4,150
+u_rx            5,571      1,133      5,725     1,077
+u_emitter       3,181      638        2,792     444
+u_packer        3,020      360        2,852     332
+u_regs          1,357      202        1,340     198
+u_parser        822        197        548       115
+u_tx            379        99         328       77
+top level       3          0          3         0
+total           48,315     6,885      47,248    6,393
+=============== ========== ========== ========= =========
+
+Most of the finder's cells are the multiplexers that write and read its 64
+seed keys of two contexts and the parallel window compare.
+
+The three-copy check finds the 20 ``khb_tmr_reg`` instances with 250 bits
+and 750 flip-flops in the default build, three per bit, and one per bit in the
+lite build. A single copy that drives a port is named after the port in the
+netlist, so the check follows those names, and it fails when one flip-flop
+stands for several copy bits.
+
+The worst setup slack is +692.1 ps, on the path from ``paddr`` to
+``pslverr`` through the registers, which the port budgets of the SDC set.
+Register to register the worst setup slack is +1,209.4 ps, into a counter of
+the registers, and the finder's compare and pick have +1,870.9 ps. The worst
+hold slack is +12.6 ps, into the ``ready`` register.
+
+Gate level
+----------
+
+``make gate-cluster`` simulates both netlists in Icarus from X, with the
+ASAP7 cell models and the project's model of the macro. ``reset_from_x``
+checks that ``ready``, ``in_credit_event``, ``in_credit_service``,
+``out_valid``, ``pready`` and ``pslverr`` are known in every cycle after reset,
+and then credits, a service word, an empty event and register reads.
+``traffic_from_x`` passes small clustered events, raw records by flag and by
+stamp, an empty event and one event of 70 records with raw records on both
+sides of the 64th, with three service words, and compares every output word
+with the model. Both cases pass on both netlists. Each netlist builds in
+about 6 s, and each case runs in 8 to 13 s.
+
+The lite netlist first sent a payload word with an unknown bit. The emitter's
+overflow record register was not reset, and the merged field multiplexers of
+that netlist carried its X into raw fields read from the store. The register
+and the seed position next to it are now reset.
+
+Layout
+------
+
+The compressor has 48,315 cells at full size, past the 40,000 cells of one
+layout, so ``make pnr-cluster`` lays it out whole with contexts of 32 records
+(``KHB_CLUSTER_LAYOUT_SIZE``, which only the layout configuration sets). The
+seed table halves, and the context store maps to five macros. The layout uses
+the hit buffer's configuration and ``syn/pnr/khb_pnr.sdc``, with its port
+budgets and separate minimum and maximum port delays.
+
+========================= ====== ====== ===== ===== ===== ===== ==== ======== ======
+size                      cells  area   WC    WC    BC    BC    DRC  unrouted result
+                                 (um2)  setup hold  setup hold
+========================= ====== ====== ===== ===== ===== ===== ==== ======== ======
+whole, contexts of 32,    34,661 6,225  403.5 71.8  706.0 35.9  0    0        pass
+5 macros
+========================= ====== ====== ===== ===== ===== ===== ==== ======== ======
+
+Cells are counted after the flow's synthesis, macros included, and slack is in
+ps on extracted parasitics. The layout took 95 minutes on six cores beside
+simulations, proofs and synthesis. It was made from the RTL before the
+emitter's overflow record and seed position were put in reset, which is the
+only change of the compressor's RTL since then.
+
+Formal proofs
+-------------
+
+``make formal`` runs five SymbiYosys tasks of the compressor beside the hit
+buffer's, at the proof size of ``khb_cluster_pkg``
+(``KHB_CLUSTER_PROOF_SIZE``: contexts of 4 records). They prove by
+k-induction that every record taken by the finder is written once and read
+once for a field of its own event, that an event's fields equal its announced
+count, that events never interleave on the output, that no output channel
+sends more words than credits returned, and that a handed-over event of n
+fields has its last word taken within n + n/7 + 12 cycles with ``ready`` and
+an event credit. Each has a concurrent twin in a bound checker that runs in
+every compressor case, and each failed against a planted fault in a scratch
+copy. ``doc/cluster_formal.rst`` describes the harnesses, their assumptions,
+the twins, the planted faults and what the proofs leave out. In the
+clean-clone CI run the five tasks took 77, 23, 13, 9 and 1 s, four tasks at a
+time.
+
+Mutants
+-------
+
+The compressor's 30 rows of ``dv/mutants/mutants.tsv`` (M36 to M65) were drawn
+in one draw with the seed name ``cluster-first`` from ``rtl/cluster``, half
+in control lines, and committed before any run. Each row names the test that
+was chosen for its file before the run (the finder's unit testbench for the
+finder, ``register_access`` for the registers, ``random_credit_return`` for
+the transmitter, ``random_mix_amber`` for the other units). Two rows survived
+their first test, and each now names a new case that kills it
+(``cluster_shapes::overflow_behind_context`` for M41 and
+``cluster_errors::cut_event_frees_context`` for M50). Four were proved
+equivalent by eqy in both builds (``dv/mutants/equivalence/prove_cluster.sh``)
+and are listed in ``dv/mutants/waived.tsv`` with the reason. The other 26
+are killed. The 30 rows took about five minutes with eight jobs on a machine
+that was running other work.

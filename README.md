@@ -41,15 +41,39 @@ runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing. This is relea
 - Build options `TRIPLICATE` (three copies or one) and `SCRUBBER`. Without the scrubber a quarantined bank stays out of
   service until reset.
 
+## Cluster compressor
+
+The cluster compressor `khb_cluster_top` is a block of its own that sits behind the hit buffer's output link, or any
+sender of its link protocol and event format. It passes service words through and replaces the record words of every
+event by cluster fields packed into 62-bit payloads. Its specification is `doc/cluster.rst`.
+
+```
+ in link (64 bit, 2 VC) ──► receiver (8 + 8 words, parity) ──► service words ───────────────┐
+ in_ready ───────────────►      │                                                           ▼
+                                ▼                                                     transmitter ──► out link
+                           parser ──► finder (2 contexts, 64 seed keys each, store) ──► emitter ──► packer ──┘
+                              │  └──────────── records past 64 ─────────────────────────┘
+ APB ──► registers (control, status, counters)
+```
+
+- A credit-based receiver of 8 + 8 words that grants its credits only while the sender's `ready` is high, and a
+  transmitter with the hit buffer's channel rules.
+- Greedy clustering of the records of one event around the oldest seed whose 3 x 3 window holds them, one record per
+  cycle against every seed in parallel, with two contexts so that one event is clustered while the previous is sent.
+- Head, member, raw and empty fields with an error bit each, exactly one field per announced record whatever the input
+  or an upset did, and a bypass mode switched at an event boundary.
+- Triplicated control state in the default build, parity on the receiver buffers, the context store and the seed keys,
+  and `TRIPLICATE=0` for single copies. The C header is `sw/khb_cluster_regs.h`.
+
 ## Repository
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | design sources, `khb.f` (design) and `khb_checkers.f` (bound checkers), lint waivers and format flags |
-| `dv/` | reference model, testbenches and tests, coverage, proofs, gate-level runner, mutants |
+| `rtl/` | design sources, `khb.f` and `khb_cluster.f` (designs) and `khb_checkers.f` and `khb_cluster_checkers.f` (bound checkers), lint waivers and format flags |
+| `dv/` | reference model, testbenches and tests, coverage, proofs, gate-level runner, mutants, and in `dv/cluster/` the compressor's model and tests |
 | `syn/` | synthesis, timing and three-copy check, and in `syn/pnr/` the layout configuration, SDC and wrappers |
-| `doc/` | specification `interface.rst`, review findings `design_review.rst`, verification and layout `verification.rst` |
-| `sw/` | C register header |
+| `doc/` | specifications `interface.rst` and `cluster.rst`, review findings `design_review.rst`, verification and layout `verification.rst`, `cluster_verification.rst` and `cluster_formal.rst` |
+| `sw/` | C register headers |
 
 ## Running
 
@@ -68,13 +92,18 @@ cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is 
 | `make synth`, `make timing` | ASAP7 synthesis of both builds, three-copy check, OpenSTA before placement | no |
 | `make gate` | default and lite netlists in Icarus from X, three cases each (`make gate-sim` reruns the simulations) | no |
 | `make pnr` | OpenROAD layout unit by unit and its result table (`make pnr-report`) | no |
+| `make synth-cluster`, `make timing-cluster` | the same for the compressor | no |
+| `make gate-cluster` | the compressor's netlists in Icarus from X, reset and traffic (`make gate-sim-cluster` reruns them) | no |
+| `make pnr-cluster` | OpenROAD layout of the whole compressor | no |
 
 Synthesis, timing, gate level and layout belong to the release sign-off and take from minutes to hours, so they stay
 out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 118,662 cells, so
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). Port budgets give the neighbouring register one third of
-the period. `doc/verification.rst` gives the detail of every result below.
+the period. The compressor has 47,929 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
+instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the layout configuration). `doc/verification.rst` and
+`doc/cluster_verification.rst` give the detail of every result below.
 
 ## Measured results
 
@@ -89,11 +118,29 @@ the period. `doc/verification.rst` gives the detail of every result below.
 | coverage, 90% | lines 99.8%, branches 99.4%, every cover point hit | `make coverage` |
 | formal | pointer copies, trigger order, matcher records, header bound, single flips, scrub write-back and the bank's shape and held words proved, entry path bounded to 84 cycles | `make formal` |
 | entry ghost | every entry fact of both banks bounded to 30 cycles from reset | `make formal-entry` |
-| mutants | 33 rows, 31 killed, M19 waived, M33 equivalent | `make mutants` |
+| mutants | 33 rows of the hit buffer, 31 killed, M19 waived, M33 equivalent | `make mutants` |
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
 | layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +36.2 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
+
+The cluster compressor, with the targets of its specification:
+
+| target | measured | make target |
+| --- | --- | --- |
+| throughput, 1 word per cycle | 1.000 input words per cycle for steady events of 1, 8, 32 and 64 records | `make test` |
+| throughput of a mix, 0.5 | 0.524 input words per cycle for 64 and 1 records alternating | `make test` |
+| latency, 8 cycles | header 6 to 7 cycles after the last announced record | `make test` |
+| compression, half | 834 payload words for 1,768 record words (0.472) | `make test` |
+| service wait, 64 cycles | 40 cycles at most, 41 in the lite build | `make test` |
+| lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event | `make test` |
+| coverage, 90% | lines 100%, branches 99.2%, every cover point hit | `make coverage` |
+| formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
+| mutants | 30 rows, 26 killed, 4 proved equivalent by eqy | `make mutants` |
+| three copies | 20 registers, 250 bits, 750 flip-flops, three per bit | `make synth-cluster` |
+| clock, 320 MHz | 48,315 cells, setup slack +692.1 ps and hold +12.6 ps before placement | `make timing-cluster` |
+| gate level | both netlists from X, control outputs known after reset, clustered, raw and overflow traffic equal to the model | `make gate-cluster` |
+| layout, 320 MHz | whole with contexts of 32, 34,661 cells, no DRC, setup +403.5 / hold +71.8 ps at WC and +706.0 / +35.9 ps at BC | `make pnr-cluster` |
 
 ## Known issues
 
@@ -125,3 +172,25 @@ the period. `doc/verification.rst` gives the detail of every result below.
 
 None of these issues corrupts a delivered record or hangs the block. A record that is lost is counted in LATE or
 REFUSED, and a refused record also sets its truncation bit.
+
+Known issues of the cluster compressor:
+
+- Layout RTL: the layout was made before the emitter's overflow record and seed position were put in reset for the
+  gate-level run from X. That change is the only one to the compressor's RTL since, and the layout has not been run
+  again.
+- Unprotected words in flight: the header and summary words held in a context, the emitter's field queue, the
+  packer's word queue and the parser's request carry no parity, so an upset there can send a wrong header or misframe
+  one event without a flag. The STATUS bits, the counters and the output word register are single registers.
+- Records past the 64th: an upset in the receiver buffer that turns such a record word into a header or summary cuts
+  its event after the summary has left, and the lost records become empty fields with their error bit clear, so only
+  PARITY_ERRORS and FORMAT_ERRORS show it.
+- Unreached RTL: the emitter's arm for an announced count reached while overflow records are still open, which only an
+  upset of its counts reaches.
+- The chain test of the hit buffer feeding the compressor runs in the default build only and records no coverage.
+- CI run time: the last clean-clone run with the compressor took 2,640 s, past the 40 minutes that CI must stay under.
+  Lint and elaboration now run in parallel, and the formal and mutant runners start their longest tasks first, but no
+  whole run has been timed since.
+
+Without upsets none of these issues corrupts a delivered record or hangs the compressor. An upset in a protected
+register, buffer or store word is outvoted or flagged, and the upset tests saw no hang. An upset in a word in flight
+can change or misframe one event without a flag.
