@@ -357,8 +357,11 @@ CONTROL bit 0 selects compressed (1) or bypass (0) mode. A new value is
 applied at a header. A header that arrives while the requested mode differs
 from the mode in force waits in the receiver until both contexts, the emitter
 and the packer are empty, and that header and every later one are in the new
-mode. The mode in force is STATUS bit 6 and a pending change is STATUS bit 7.
-Events therefore never interleave across a mode change.
+mode. The packer counts as empty when it holds no whole word, so a partial
+payload word left open by an upset of a last flag does not hold the change. The
+next header then closes that word. The mode in force is STATUS bit 6 and a
+pending change is STATUS bit 7. Events therefore never interleave across a mode
+change.
 
 Errors
 ------
@@ -386,7 +389,8 @@ unmapped address, RO write, value out of range       PSLVERR, no change
 ==================================================== =================================================================
 
 A record word that failed its receiver parity check counts once in
-PARITY_ERRORS, also when it is stored and later sent as a raw field. A word
+PARITY_ERRORS, also when it is stored and later sent as a raw field. A head
+field whose seed key and stored record both fail counts two. A word
 that fails its parity check is never re-encoded. A stored word and a
 seed key keep their failed check through later updates, so the error reaches
 the field. The emitter counts the fields that it sends against the announced
@@ -406,7 +410,9 @@ cycle in which any copy differs from the others counts one
 VOTE_DISAGREEMENTS. The receiver buffers, the context store and the seed keys
 carry even parity. The header and summary words held in a context, and the
 words and fields in flight between the units, carry no parity, so an upset in
-them is sent unflagged. The STATUS bits, the counters and the output word
+them is sent unflagged. These include the parser's request, the finder's
+compare and write stages with their valid bits, and the emitter's and the
+packer's queues. The STATUS bits, the counters and the output word
 register are single registers. With ``TRIPLICATE`` set to 0 there is one copy of each and
 VOTE_DISAGREEMENTS stays zero.
 
@@ -528,6 +534,7 @@ u_emitter.u_walk.copy[i]                              {phase (2), context, readi
 u_emitter.u_tally.copy[i]                             {announced (9), sent (9), context fields (9), records (7), seeds (7), raws (7)} of the event being sent
 u_emitter.u_stage.copy[i]                             {valid, item (3), last, error, mask bit (3)} of the field whose store read is in flight, with items head (0), member (1), raw (2), overflow (3) and empty (4)
 u_emitter.u_queue.copy[i]                             {write place (2), read place (2), count (2)} of the 3-entry field queue
+u_emitter.storage[i]                                  {whole, last, length (6), data (64)} of place i of the field queue, without protection
 u_packer.u_control.copy[i]                            {event open, bits held in the payload word (6)}
 u_packer.u_queue.copy[i]                              {write place (2), read place (2), count (3)} of the 4-entry word queue
 u_tx.u_event_credit.copy[i]                           event-channel output credits (4), 0 to 8

@@ -36,6 +36,7 @@ test module                      contents
 ``cluster_targets``              the targets below
 ``cluster_upsets``               flips in every register copy, receiver buffer word, store word and seed key
 ``cluster_random``               randomized mixes on the seeds amber, birch, cedar, dogwood and elder
+``cluster_probe``                cases written from the specification alone: parity failures of held words, waits in the receiver, ``in_ready`` edges and glitches, cuts while the other context drains, counters while they count, array edges that must not join, a lost last flag before a mode change
 ``dv/cluster/finder``            forwarding between back-to-back records, full clusters, array edges, full contexts, raw records, busy contexts, hand-over under back-pressure, cuts, reset, random events, one request per cycle
 ``dv/cluster/chain``             the hit buffer feeding the compressor from one reset
 ================================ ===============================================================
@@ -52,11 +53,51 @@ announced number of fields, and the compressor must not stop. The lite build
 has one copy of each register, so its upset cases flip only memory words and
 seed keys.
 
+Faults found by review
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read of the RTL against the specification and the probe cases found the
+faults below. Each is fixed in the RTL, and its case fails on the RTL before
+the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - fault
+     - fix
+     - case
+   * - A header that found both contexts held was taken into the parser's
+       request, so the receiver granted a ninth word and a fall of
+       ``in_ready`` sent that header as a cut event.
+     - The parser takes a header only while a context is free or is freed
+       at that edge.
+     - ``cluster_probe::probe_header_waits``
+   * - An overflow record was taken into the parser's request before the
+       emitter had sent the fields of its context, so a fall of ``in_ready``
+       sent it as a field instead of an empty one.
+     - The parser takes an overflow record only while the emitter takes
+       overflow items.
+     - ``cluster_probe::probe_overflow_waits_in_receiver``
+   * - An upset of the last flag in the emitter's field queue left the packer
+       open, and a mode change then waited for the packer for good.
+     - The packer counts as empty without a whole word queued, and the next
+       header closes the open word.
+     - ``cluster_probe::probe_lost_last_before_mode_change``
+   * - A head whose seed key and stored record both failed counted one in
+       PARITY_ERRORS.
+     - Each failed check counts.
+     - ``cluster_probe::probe_head_double_parity``
+
+The case with the lost last flag sets ``upset_in_flight`` in the emitter,
+packer and link checkers, which turns their framing assertions off until the
+next reset, because such an upset is sent unflagged by design.
+
 Targets
 ~~~~~~~
 
 The figures were measured by ``make test`` (``cluster_targets``) and agree in
-both builds except for the service wait.
+both builds.
 
 .. list-table::
    :header-rows: 1
@@ -78,7 +119,7 @@ both builds except for the service wait.
      - 834 payload words for 1,768 record words (0.472), 108 events
      - half
    * - service wait
-     - at most 40 cycles, 41 in the lite build
+     - at most 34 cycles
      - 64 cycles
 
 The compression workload is generated on a fixed seed. Cluster sizes of 1 to

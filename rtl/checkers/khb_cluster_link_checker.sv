@@ -47,9 +47,16 @@ module khb_cluster_link_checker
 
   initial reset_seen = 1'b0;
 
+  // A test that deposits an upset in a field or word in flight sets this flag, because such an
+  // upset is sent unflagged and breaks the framing checked here until the next reset.
+  logic upset_in_flight;
+
+  initial upset_in_flight = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
+      upset_in_flight <= 1'b0;
     end
   end
 
@@ -162,15 +169,15 @@ module khb_cluster_link_checker
   // every event word on the link is the one due next, so no header passes a payload word of the
   // event before it
   words_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       due_count <= COUNT_W'(DEPTH - 2));
 
   word_due_on_link :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       sent |-> due_count != '0 && out_type == due[due_read].word_type);
 
   whole_word_between_events :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       item_taken && item_whole |-> !open);
 
   // Every compressed event without overflow records is on out_data within its bound of cycles
@@ -226,11 +233,11 @@ module khb_cluster_link_checker
   end
 
   events_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       events_count < AHEAD_COUNT_W'(EVENTS_AHEAD) && (!event_end || events_count != '0));
 
   event_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) late == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight) late == '0);
 
 endmodule
 

@@ -36,9 +36,16 @@ module khb_cluster_packer_checker
 
   initial reset_seen = 1'b0;
 
+  // A test that deposits an upset in a field or word in flight sets this flag, because such an
+  // upset is sent unflagged and breaks the framing checked here until the next reset.
+  logic upset_in_flight;
+
+  initial upset_in_flight = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
+      upset_in_flight <= 1'b0;
     end
   end
 
@@ -70,45 +77,45 @@ module khb_cluster_packer_checker
 
   // handshakes
   word_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       word_valid && !word_ready |=> word_valid && $stable(
       word_data
   ));
 
   fields_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       bypass_valid && bypass_ready |-> !field_valid);
 
   queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       queue_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH));
 
   empty_means_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) empty |-> !word_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight) empty |-> !word_valid);
 
   // words
   whole_passes :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       take && item_whole && !event_open |-> push_first && !push_second && first_word == item_data);
 
   payload_type :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       field_taken |-> (!push_first || first_word[WORD_W-1-:WORD_TYPE_W] == WORD_RECORD) &&
       (!push_second || second_type == WORD_RECORD));
 
   second_only_after_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push_second |-> push_first);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight) push_second |-> push_first);
 
   // A payload word leaves only once it is full, and the last field pads the stream up to the
   // next word boundary.
   words_follow_bits :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       field_taken && !item_last |->
       words_span <= (BITS_W + 2)'(bits_after) &&
       (BITS_W + 2)'(bits_after) < words_span + (BITS_W + 2)'(PAYLOAD_W));
 
   last_word_padded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
       field_taken && item_last |->
       words_span >= (BITS_W + 2)'(bits_after) &&
       words_span < (BITS_W + 2)'(bits_after) + (BITS_W + 2)'(PAYLOAD_W));

@@ -141,6 +141,9 @@ module khb_cluster_plan_cover
   store_parity_error :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) counts.parity_error[2]);
 
+  seed_parity_error :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) counts.parity_error[3]);
+
   format_error :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) |counts.format_error);
 

@@ -18,6 +18,7 @@ module khb_cluster_emitter
     output logic raw_field,
     output logic empty_field,
     output logic parity_error,
+    output logic seed_parity_error,
     output logic vote_disagree
 );
 
@@ -131,14 +132,14 @@ module khb_cluster_emitter
     logic [REGION_W:0] expected_region;
     expected_column = {1'b0, seed_column};
     expected_region = {1'b0, seed_region};
-    if (position <= NEIGHBOUR_W'(2)) begin
+    if (COLUMN_BELOW_POSITIONS[position]) begin
       expected_column = expected_column - 1'b1;
-    end else if (position >= NEIGHBOUR_W'(5)) begin
+    end else if (COLUMN_ABOVE_POSITIONS[position]) begin
       expected_column = expected_column + 1'b1;
     end
-    if (position inside {NEIGHBOUR_W'(0), NEIGHBOUR_W'(3), NEIGHBOUR_W'(5)}) begin
+    if (REGION_BELOW_POSITIONS[position]) begin
       expected_region = expected_region - 1'b1;
-    end else if (position inside {NEIGHBOUR_W'(2), NEIGHBOUR_W'(4), NEIGHBOUR_W'(7)}) begin
+    end else if (REGION_ABOVE_POSITIONS[position]) begin
       expected_region = expected_region + 1'b1;
     end
     return expected_column != {1'b0, column} || expected_region != {1'b0, region};
@@ -598,13 +599,15 @@ module khb_cluster_emitter
       raw_field <= 1'b0;
       empty_field <= 1'b0;
       parity_error <= 1'b0;
+      seed_parity_error <= 1'b0;
     end else begin
       cluster_field <= push_stage && (stage.item == ITEM_HEAD ||
           (stage.item == ITEM_OVERFLOW && !stage_record.raw));
       raw_field <= push_stage && (stage.item == ITEM_RAW ||
           (stage.item == ITEM_OVERFLOW && stage_record.raw));
       empty_field <= push_stage && stage.item == ITEM_EMPTY;
-      parity_error <= push_stage && stage_failed;
+      parity_error <= push_stage && stage_failed && (stage.item != ITEM_HEAD || word_failed);
+      seed_parity_error <= push_stage && stage.item == ITEM_HEAD && seed_failed;
     end
   end
 

@@ -15,6 +15,8 @@ interface khb_cluster_fill_if;
   logic error;
   // records of this event past the context's capacity follow on the overflow port
   logic overflow;
+  // a context is free or is freed at this edge, so a header taken now finds one
+  logic header_ready;
 
   modport parser(
       output valid,
@@ -24,7 +26,8 @@ interface khb_cluster_fill_if;
       output last,
       output error,
       output overflow,
-      input ready
+      input ready,
+      input header_ready
   );
   modport finder(
       input valid,
@@ -34,7 +37,8 @@ interface khb_cluster_fill_if;
       input last,
       input error,
       input overflow,
-      output ready
+      output ready,
+      output header_ready
   );
   modport monitor(
       input valid,
@@ -44,7 +48,8 @@ interface khb_cluster_fill_if;
       input last,
       input error,
       input overflow,
-      input ready
+      input ready,
+      input header_ready
   );
 
 endinterface

@@ -216,6 +216,9 @@ module khb_cluster_finder
   // Requests of other kinds are taken with no event open and dropped, so a parser out of step
   // cannot stall the link.
   assign fill_bus.ready = (fill_bus.op != FILL_HEADER) || (!filling && |context_free);
+  // A context freed at this edge counts as free, so a waiting header leaves the receiver in time
+  // to open it in the next cycle and steady streams keep one word per cycle.
+  assign fill_bus.header_ready = |context_free || context_bus.done;
   assign take = fill_bus.valid && fill_bus.ready;
   assign opening = take && fill_bus.op == FILL_HEADER;
   assign in_event = opening || filling;

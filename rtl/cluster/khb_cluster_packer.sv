@@ -193,7 +193,9 @@ module khb_cluster_packer
   assign word_bus.valid = queue.count != '0;
   assign word_bus.data = storage[queue.read_index];
 
-  assign empty = !control.open && queue.count == '0;
+  // The open flag is left out because with the emitter idle only a lost last flag leaves it set,
+  // and waiting on it would hold a mode change for good. The next whole word closes it.
+  assign empty = queue.count == '0;
   assign vote_disagree = control_disagree || queue_disagree;
 
 endmodule

@@ -95,6 +95,8 @@ module khb_cluster_parser
   // actions of the cycle
   logic request_taken;
   logic slot_free;
+  logic header_wait;
+  logic record_wait;
   logic take;
   logic drop;
   logic cut;
@@ -139,6 +141,11 @@ module khb_cluster_parser
   assign request_taken = (fill_bus.valid && fill_bus.ready) ||
       (overflow_bus.valid && overflow_bus.ready) || (bypass_bus.valid && bypass_bus.ready);
   assign slot_free = !request.valid || request_taken;
+
+  // A header without a free context and an overflow record ahead of the emitter stay in the
+  // receiver, so the link stalls rather than the request slot holding an extra word.
+  assign header_wait = mode && !fill_bus.header_ready;
+  assign record_wait = mode && frame.state == FRAME_OVERFLOW && !overflow_bus.ready;
 
   // framing
   always_comb begin
@@ -208,7 +215,7 @@ module khb_cluster_parser
                 if (pipeline_idle && !request.valid) begin
                   mode_next = compress_request;
                 end
-              end else if (slot_free) begin
+              end else if (slot_free && !header_wait) begin
                 take = 1'b1;
                 load = 1'b1;
                 request_next = '{
@@ -250,7 +257,7 @@ module khb_cluster_parser
               if (!(frame.state inside {FRAME_RECORDS, FRAME_OVERFLOW})) begin
                 take = 1'b1;
                 drop = 1'b1;
-              end else if (slot_free) begin
+              end else if (slot_free && !record_wait) begin
                 take = 1'b1;
                 load = 1'b1;
                 record_taken = 1'b1;

@@ -26,6 +26,12 @@ package khb_cluster_pkg;
   localparam int NEIGHBOURS = 8;
   localparam int POSITIONS = NEIGHBOURS + 1;
   localparam int SEED_POSITION = NEIGHBOURS;
+
+  // neighbour positions by side of the seed, counted from column - 1 and region - 1, region first
+  localparam logic [NEIGHBOURS-1:0] COLUMN_BELOW_POSITIONS = 8'b0000_0111;
+  localparam logic [NEIGHBOURS-1:0] COLUMN_ABOVE_POSITIONS = 8'b1110_0000;
+  localparam logic [NEIGHBOURS-1:0] REGION_BELOW_POSITIONS = 8'b0010_1001;
+  localparam logic [NEIGHBOURS-1:0] REGION_ABOVE_POSITIONS = 8'b1001_0100;
   localparam int POSITION_W = $clog2(POSITIONS);
 
   // context store: the seed's own record and its members at seed * 9 + position, raw records
@@ -153,8 +159,8 @@ package khb_cluster_pkg;
     // parser (event channel) and receiver (service channel)
     logic [1:0] format_error;
     logic overflow_error;
-    // parser, receiver (service channel) and emitter
-    logic [2:0] parity_error;
+    // parser, receiver (service channel), emitter and emitter seed keys
+    logic [3:0] parity_error;
     // event and service channel
     logic [1:0] credit_error;
     logic vote_disagree;

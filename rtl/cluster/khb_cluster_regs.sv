@@ -64,7 +64,7 @@ module khb_cluster_regs
   localparam int COUNTERS = 12;
   localparam int COUNTER_W = 16;
   localparam int COUNTER_INDEX_W = $clog2(COUNTERS);
-  localparam int AMOUNT_W = 2;
+  localparam int AMOUNT_W = 3;
 
   typedef struct packed {
     logic valid;
@@ -222,7 +222,8 @@ module khb_cluster_regs
         AMOUNT_W'(counts.format_error[1]);
     counter_amount[COUNT_OVERFLOW_ERRORS] = AMOUNT_W'(counts.overflow_error);
     counter_amount[COUNT_PARITY_ERRORS] = AMOUNT_W'(counts.parity_error[0]) +
-        AMOUNT_W'(counts.parity_error[1]) + AMOUNT_W'(counts.parity_error[2]);
+        AMOUNT_W'(counts.parity_error[1]) + AMOUNT_W'(counts.parity_error[2]) +
+        AMOUNT_W'(counts.parity_error[3]);
     counter_amount[COUNT_CREDIT_ERRORS] = AMOUNT_W'(counts.credit_error[0]) +
         AMOUNT_W'(counts.credit_error[1]);
     counter_amount[COUNT_VOTE_DISAGREEMENTS] = AMOUNT_W'(counts.vote_disagree ||

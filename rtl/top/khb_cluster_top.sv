@@ -63,6 +63,7 @@ module khb_cluster_top
   logic emitter_raw_field;
   logic emitter_empty_field;
   logic emitter_parity_error;
+  logic emitter_seed_parity_error;
   logic tx_header_sent;
   logic tx_payload_sent;
   logic [1:0] tx_credit_error;
@@ -139,6 +140,7 @@ module khb_cluster_top
       .raw_field(emitter_raw_field),
       .empty_field(emitter_empty_field),
       .parity_error(emitter_parity_error),
+      .seed_parity_error(emitter_seed_parity_error),
       .vote_disagree(emitter_disagree)
   );
 
@@ -183,7 +185,9 @@ module khb_cluster_top
   assign counts.payload_word = tx_payload_sent;
   assign counts.format_error = {rx_format_error, parser_format_error};
   assign counts.overflow_error = rx_overflow_error;
-  assign counts.parity_error = {emitter_parity_error, rx_parity_error, parser_parity_error};
+  assign counts.parity_error = {
+    emitter_seed_parity_error, emitter_parity_error, rx_parity_error, parser_parity_error
+  };
   assign counts.credit_error = tx_credit_error;
   assign counts.vote_disagree = rx_disagree || parser_disagree || finder_disagree ||
       emitter_disagree || packer_disagree || tx_disagree;

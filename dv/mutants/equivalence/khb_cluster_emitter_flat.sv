@@ -32,6 +32,7 @@ module khb_cluster_emitter_flat
     output logic raw_field,
     output logic empty_field,
     output logic parity_error,
+    output logic seed_parity_error,
     output logic vote_disagree
 );
 
@@ -76,6 +77,7 @@ module khb_cluster_emitter_flat
       .raw_field(raw_field),
       .empty_field(empty_field),
       .parity_error(parity_error),
+      .seed_parity_error(seed_parity_error),
       .vote_disagree(vote_disagree)
   );
 

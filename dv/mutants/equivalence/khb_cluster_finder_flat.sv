@@ -8,6 +8,7 @@ module khb_cluster_finder_flat
     input logic rst_n,
     input logic fill_valid,
     output logic fill_ready,
+    output logic fill_header_ready,
     input fill_op_e fill_op,
     input logic [WORD_W-1:0] fill_word,
     input cluster_record_t fill_record,
@@ -40,6 +41,7 @@ module khb_cluster_finder_flat
   assign fill_bus.error = fill_error;
   assign fill_bus.overflow = fill_overflow;
   assign fill_ready = fill_bus.ready;
+  assign fill_header_ready = fill_bus.header_ready;
 
   assign context_bus.handover_ready = handover_ready;
   assign context_bus.seed_read = seed_read;
