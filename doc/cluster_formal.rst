@@ -7,10 +7,11 @@ read the compressor's units unchanged, in the default build
 (``TRIPLICATE=1``), with ``KHB_CLUSTER_PROOF_SIZE`` defined, so a context holds
 4 records and the context store has 80 entries. The hit buffer's package is
 read at its full size, so the link words and the record format are those of
-the product. The harnesses hold all ghost state and all environment
-assumptions. ``make formal`` runs these tasks together with the hit buffer's,
-and ``python3 dv/formal/run.py --build DIR TASK...`` runs them alone. A task
-that fails, is undecided or runs past its time limit fails the target.
+the product. The harnesses and the environment modules that they share hold
+all ghost state and all environment assumptions. ``make formal`` runs these
+tasks together with the hit buffer's, and
+``python3 dv/formal/run.py --build DIR TASK...`` runs them alone. A task that
+fails, is undecided or runs past its time limit fails the target.
 
 Yosys reads each property as an immediate assertion of one expression, with
 explicit history registers where it spans cycles. The same property is written
@@ -78,6 +79,42 @@ transmitter (``cluster_event_order`` and ``cluster_event_bound``), or on the
 transmitter alone (``cluster_credit``). The receiver, the parser and the
 registers are in none of them.
 
+Each task has its own top module, ``khb_cluster_<task>_harness``, whose ports
+are the free inputs of the task. The units, their wiring, the free inputs that
+they share and the ghosts are placed in the environment modules below, so that
+the four tasks without the finder use one copy of each. Every harness holds
+reset in the first cycle with ``khb_cluster_proof_reset``, which also gives the
+enable under which all facts are checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - module
+     - contains
+     - used by
+   * - ``khb_cluster_proof_reset``
+     - reset in the first cycle and the check enable
+     - all five harnesses
+   * - ``khb_cluster_context_source``
+     - contexts and reads in place of the finder, with their assumptions
+     - ``khb_cluster_emitter_env``
+   * - ``khb_cluster_emitter_env``
+     - the context source, the emitter with a free overflow path, and
+       ``khb_cluster_field_ghost``
+     - ``cluster_field_count``, ``khb_cluster_chain_env``
+   * - ``khb_cluster_tx_env``
+     - the transmitter with free service words, ``ready`` and credit returns
+     - ``cluster_credit``, ``khb_cluster_chain_env``
+   * - ``khb_cluster_chain_env``
+     - the emitter environment, the packer with an idle bypass path, the
+       transmitter environment and ``khb_cluster_word_ghost``
+     - ``cluster_event_order``, ``cluster_event_bound``
+
+The ``ROLE`` parameter of the emitter and chain environments is passed to the
+ghosts. With 2 (``cluster_field_count`` and ``cluster_event_order``) their
+facts are asserted, and with 1 (``cluster_event_bound``) they are assumed.
+
 Where the finder is left out, ``khb_cluster_context_source`` plays it. A
 context can be offered in any cycle with any descriptor, and seed and store
 reads return free values one cycle after the request, held until the next
@@ -97,7 +134,9 @@ item taken it derives the word types due on the link, one for a whole word
 and one for each 62 bits of fields, with the last field of an event ending a
 partial word. Both also assert how the emitter's queue, stage and walk, and
 the packer's queue and fill level, hold the items and words still due, which
-makes the properties inductive.
+makes the properties inductive. The packer's open flag must be set exactly
+when the field ghost has seen the first field of the current event, so the
+field ghost gives that state to the word ghost.
 
 ``cluster_record_once`` follows one store entry, chosen freely for the whole
 trace. The fill requests are free within the parser's rules: one event at a

@@ -16,6 +16,14 @@ module khb_cluster_context_source
   assign context_bus.handover_context = handover_context;
   assign context_bus.descriptor = descriptor;
 
+  // the finder stores only words taken as headers and summaries
+  always_comb begin
+    if (handover_valid) begin
+      assume (descriptor.header.word_type == WORD_HEADER);
+      assume (!descriptor.summary_seen || descriptor.summary.word_type == WORD_SUMMARY);
+    end
+  end
+
   // read data one cycle after its request, held until the next read as the finder does
   always_ff @(posedge clk) begin
     if (context_bus.seed_read) begin

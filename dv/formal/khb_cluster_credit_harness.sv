@@ -15,54 +15,34 @@ module khb_cluster_credit_harness
   localparam logic [OUTPUT_CREDIT_W-1:0] CREDIT_MAX = OUTPUT_CREDIT_W'(OUTPUT_CREDITS);
 
   khb_stream_if #(.WIDTH(WORD_W)) event_bus ();
-  khb_stream_if #(.WIDTH(WORD_W)) service_bus ();
 
+  logic check;
   logic out_valid;
   logic out_channel;
   logic [WORD_W-1:0] out_data;
-  logic [1:0] credit_error;
-  logic header_sent;
-  logic payload_sent;
-  logic vote_disagree;
 
-  assign event_bus.valid   = event_valid;
-  assign event_bus.data    = event_data;
-  assign service_bus.valid = service_valid;
-  assign service_bus.data  = service_data;
-
-  khb_cluster_tx #(
-      .TRIPLICATE(1'b1)
-  ) u_tx (
-      .clk(clk),
+  khb_cluster_proof_reset u_reset (
+      .clk  (clk),
       .rst_n(rst_n),
-      .ready(ready),
-      .event_bus(event_bus),
-      .service_bus(service_bus),
-      .out_valid(out_valid),
-      .out_channel(out_channel),
-      .out_data(out_data),
-      .out_credit_event(out_credit_event),
-      .out_credit_service(out_credit_service),
-      .credit_error(credit_error),
-      .header_sent(header_sent),
-      .payload_sent(payload_sent),
-      .vote_disagree(vote_disagree)
+      .check(check)
   );
 
-  // reset in the first cycle
-  logic initialized;
+  assign event_bus.valid = event_valid;
+  assign event_bus.data  = event_data;
 
-  initial initialized = 1'b0;
-
-  always_ff @(posedge clk) begin
-    initialized <= 1'b1;
-  end
-
-  always_comb begin
-    if (!initialized) begin
-      assume (!rst_n);
-    end
-  end
+  khb_cluster_tx_env u_env (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_bus(event_bus),
+      .ready(ready),
+      .service_valid(service_valid),
+      .service_data(service_data),
+      .out_credit_event(out_credit_event),
+      .out_credit_service(out_credit_service),
+      .out_valid(out_valid),
+      .out_channel(out_channel),
+      .out_data(out_data)
+  );
 
   // credits held as the link sees them
   // A word on out_data was taken in the cycle before, so the returns of that cycle are kept
@@ -104,7 +84,7 @@ module khb_cluster_credit_harness
 
   // no channel sends a word beyond the credits returned for it
   always_comb begin
-    if (initialized && rst_n) begin
+    if (check) begin
       assert (!event_sent || event_held != '0);
       assert (!service_sent || service_held != '0);
     end
@@ -112,14 +92,14 @@ module khb_cluster_credit_harness
 
   // counters for the induction
   always_comb begin
-    if (initialized && rst_n) begin
-      assert (u_tx.event_credit == event_held_next);
-      assert (u_tx.service_credit == service_held_next);
+    if (check) begin
+      assert (u_env.u_tx.event_credit == event_held_next);
+      assert (u_env.u_tx.service_credit == service_held_next);
     end
   end
 
   always_comb begin
-    if (initialized && rst_n) begin
+    if (check) begin
       cover (event_sent && event_held == 1 && event_returned);
     end
   end

@@ -33,7 +33,10 @@ module khb_cluster_field_ghost
     input logic [QUEUE_DEPTH-1:0] storage_whole,
     input logic [QUEUE_DEPTH-1:0] storage_last,
     input logic [QUEUE_DEPTH-1:0][WORD_W-1:0] storage_data,
-    input logic [WORD_W-1:0] summary_word
+    input logic [WORD_W-1:0] summary_word,
+
+    // the first field of the event due on the field bus has passed
+    output logic fields_begun
 );
 
   localparam int EVENTS_AHEAD = 4;
@@ -65,6 +68,7 @@ module khb_cluster_field_ghost
   assign field_summary = field_data;
   assign ahead_pop = field_taken && ((expected == EXPECT_SUMMARY && announced[ahead_read] == '0) ||
                                      (expected == EXPECT_FIELDS && fields_left == 1));
+  assign fields_begun = expected == EXPECT_FIELDS && fields_left != announced[ahead_read];
 
   always_ff @(posedge clk) begin
     if (handover_taken) begin

@@ -75,17 +75,13 @@ module khb_cluster_record_once_harness
       .vote_disagree(emitter_disagree)
   );
 
-  // reset in the first cycle
-  logic initialized;
   logic check;
 
-  initial initialized = 1'b0;
-
-  always_ff @(posedge clk) begin
-    initialized <= 1'b1;
-  end
-
-  assign check = initialized && rst_n;
+  khb_cluster_proof_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .check(check)
+  );
 
   // the parser's requests: one event at a time, its summary before its records, no more
   // records than the summary announces or a context holds, and the last flag where the parser
@@ -101,9 +97,6 @@ module khb_cluster_record_once_harness
   assign fill_summary = fill_word;
 
   always_comb begin
-    if (!initialized) begin
-      assume (!rst_n);
-    end
     if (rst_n && fill_valid) begin
       unique case (fill_op)
         FILL_HEADER: assume (!event_open && !fill_last);

@@ -34,6 +34,9 @@ module khb_cluster_word_ghost
     input logic [QUEUE_COUNT_W-1:0] queue_count,
     input logic [QUEUE_DEPTH-1:0][WORD_W-1:0] storage_data,
 
+    // the first field of the event due on the field bus has passed
+    input logic fields_begun,
+
     // the last word of an event is on the output link
     output logic event_end
 );
@@ -152,7 +155,7 @@ module khb_cluster_word_ghost
   end
 
   // packer and link state against the words due
-  localparam int STATE_FACTS = 6;
+  localparam int STATE_FACTS = 7;
 
   logic [STATE_FACTS-1:0] state_facts;
   logic [QUEUE_DEPTH-1:0] word_facts;
@@ -167,6 +170,7 @@ module khb_cluster_word_ghost
       state_facts[3] = queue_write == queue_read + QUEUE_INDEX_W'(queue_count);
       state_facts[4] = due_write == due_read + INDEX_W'(due_count);
       state_facts[5] = due_count == COUNT_W'(queue_count) + COUNT_W'(sent);
+      state_facts[6] = open == fields_begun;
       for (int index = 0; index < QUEUE_DEPTH; index++) begin
         if (QUEUE_COUNT_W'(index) < queue_count) begin
           word_facts[index] =
