@@ -1,14 +1,7 @@
-import os
-import re
 import sys
-import threading
-import xml.etree.ElementTree as ElementTree
-import zlib
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 TESTS = Path(__file__).resolve().parent
@@ -18,6 +11,7 @@ for path in (TESTS, ROOT / "dv" / "tb", ROOT / "dv", ROOT / "dv" / "coverage"):
         sys.path.insert(0, str(path))
 
 import coverage_build  # noqa: E402
+import khb_runner  # noqa: E402
 
 BUILD = coverage_build.build_root() / "top"
 
@@ -135,162 +129,37 @@ USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_i
 # expected failures by (variant or "*", testcase), the reason names the open case
 KNOWN = {}
 
-BUILD_ARGS = [
-    "--assert",
-    "--x-assign",
-    "unique",
-    "--x-initial",
-    "unique",
-    "-Wno-fatal",
-    "-Wno-lint",
-    "-Wno-style",
-    "-O3",
-]
+
+def settings(variant, testcase):
+    plusargs = []
+    if testcase in UNDETECTED:
+        plusargs.append("+khb_undetected_upsets")
+    if testcase in USAGE_UPSETS:
+        plusargs.append("+khb_usage_upsets")
+    extra_env = {
+        "KHB_SCRUBBER": str(VARIANTS[variant]["SCRUBBER"]),
+        "KHB_TRIPLICATE": str(VARIANTS[variant]["TRIPLICATE"]),
+    }
+    return (khb_runner.simulation_seed(f"{variant}/{testcase}"),
+            plusargs + coverage_build.plusargs(f"top-{variant}-{testcase}"), extra_env)
 
 
-def file_list(name):
-    sources = []
-    path = ROOT / "rtl" / name
-    if not path.exists():
-        return sources
-    for line in path.read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if not line or line.startswith("#"):
-            continue
-        if line.startswith("-f "):
-            sources += file_list(Path(line[3:].strip()).name)
-        elif not line.startswith(("+", "-")):
-            sources.append(ROOT / line)
-    return sources
+# longest runs first so that the pool ends together
+ORDER = ["loss", "isolation", "latency_500_wraps", "credits_withheld", "trigger_after_512"]
 
 
-def simulation_seed(variant, testcase):
-    return zlib.crc32(f"{variant}/{testcase}".encode()) % 1000000 + 1
-
-
-class Simulations:
-    def __init__(self):
-        self.lock = threading.Lock()
-        self.built = {}
-        self.results = {}
-
-    def build(self, variant):
-        with self.lock:
-            if variant not in self.built:
-                self.built[variant] = threading.Event()
-                owner = True
-            else:
-                owner = False
-        done = self.built[variant]
-        if owner:
-            try:
-                runner = get_runner("verilator")
-                runner.build(
-                    sources=file_list("khb.f") + file_list("khb_checkers.f"),
-                    hdl_toplevel="khb_top",
-                    parameters=VARIANTS[variant],
-                    build_args=BUILD_ARGS + coverage_build.BUILD_ARGS,
-                    build_dir=BUILD / variant,
-                    timescale=("1ns", "1ps"),
-                    log_file=BUILD / f"{variant}.build.log",
-                )
-                done.error = None
-            except BaseException as error:
-                done.error = f"build of {variant} failed: {error!r}, see {BUILD / f'{variant}.build.log'}"
-            done.set()
-        done.wait()
-        return done.error
-
-    def run(self, variant, module, testcase):
-        error = self.build(variant)
-        if error:
-            return False, error
-        run_dir = BUILD / variant / "runs" / testcase
-        results = run_dir / "results.xml"
-        log = run_dir / "sim.log"
-        run_dir.mkdir(parents=True, exist_ok=True)
-        runner = get_runner("verilator")
-        seed = simulation_seed(variant, testcase)
-        try:
-            runner.test(
-                test_module=module,
-                test_filter=rf"\.{re.escape(testcase)}$",
-                hdl_toplevel="khb_top",
-                hdl_toplevel_lang="verilog",
-                build_dir=BUILD / variant,
-                test_dir=run_dir,
-                results_xml=str(results),
-                seed=seed,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-                + (["+khb_undetected_upsets"] if testcase in UNDETECTED else [])
-                + (["+khb_usage_upsets"] if testcase in USAGE_UPSETS else [])
-                + coverage_build.plusargs(f"top-{variant}-{testcase}"),
-                extra_env={
-                    "KHB_SCRUBBER": str(VARIANTS[variant]["SCRUBBER"]),
-                    "KHB_TRIPLICATE": str(VARIANTS[variant]["TRIPLICATE"]),
-                    "KHB_SEED": str(seed),
-                },
-                log_file=log,
-            )
-        except BaseException:
-            pass
-        return self.verdict(results, log, testcase)
-
-    @staticmethod
-    def verdict(results, log, testcase):
-        tail = ""
-        if log.exists():
-            lines = log.read_text(errors="replace").splitlines()
-            tail = "\n".join(line for line in lines[-60:])
-        if not results.exists():
-            return False, f"no results from the simulation (crash or missing file)\n{tail}"
-        cases = [case for case in ElementTree.parse(results).iter("testcase") if case.get("name") == testcase]
-        if len(cases) != 1:
-            return False, f"{len(cases)} results for {testcase}\n{tail}"
-        case = cases[0]
-        if case.find("failure") is not None or case.find("error") is not None or case.find("skipped") is not None:
-            return False, f"{testcase} failed, log {log}\n{tail}"
-        return True, ""
-
-
-def selected(session):
-    chosen = []
-    for item in session.items:
-        callspec = getattr(item, "callspec", None)
-        if callspec is not None and item.originalname == "test_top":
-            chosen.append((callspec.params["variant"], callspec.params["module"], callspec.params["testcase"]))
-    return chosen
+def rank(case):
+    return ORDER.index(case[2]) if case[2] in ORDER else len(ORDER)
 
 
 @pytest.fixture(scope="session")
 def simulations(request):
-    simulations = Simulations()
-    chosen = selected(request.session)
-    jobs = int(os.environ.get("KHB_JOBS", os.cpu_count() or 1))
-
-    # longest runs first so that the pool ends together
-    order = ["loss", "isolation", "latency_500_wraps", "credits_withheld", "trigger_after_512"]
-    chosen.sort(key=lambda case: order.index(case[2]) if case[2] in order else len(order))
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {case: pool.submit(simulations.run, *case) for case in chosen}
-        for case, future in futures.items():
-            simulations.results[case] = future.result()
-    return simulations
+    files = khb_runner.sources("khb.f", "khb_checkers.f")
+    simulations = khb_runner.Simulations("khb_top", files, BUILD, VARIANTS, settings, tail_lines=60)
+    return simulations.run_selected(request.session, "test_top", rank)
 
 
-def cases():
-    for variant in VARIANTS:
-        for module, testcase in CASES:
-            if testcase in ONLY and variant not in ONLY[testcase][0]:
-                continue
-            marks = []
-            reason = KNOWN.get((variant, testcase)) or KNOWN.get(("*", testcase))
-            if reason:
-                marks.append(pytest.mark.xfail(reason=reason))
-            yield pytest.param(variant, module, testcase, id=f"{variant}-{testcase}", marks=marks)
-
-
-@pytest.mark.parametrize("variant,module,testcase", list(cases()))
+@pytest.mark.parametrize("variant,module,testcase", list(khb_runner.parameters(VARIANTS, CASES, KNOWN, only=ONLY)))
 def test_top(simulations, variant, module, testcase):
     passed, message = simulations.results[(variant, module, testcase)]
     assert passed, message

@@ -1,9 +1,8 @@
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, ReadOnly
+
+from gate_start import CheckFailed, StartCheck, known
 
 # the half period must be a whole picosecond
 CLOCK_PERIOD_PS = 3126
@@ -64,29 +63,11 @@ END = IN_READY_RISE_AGAIN + 48
 RETURN_DELAY = 4
 
 
-def known(value):
-    return set(str(value)) <= {"0", "1"}
-
-
-class CheckFailed(AssertionError):
-    pass
-
-
-class ResetCheck:
+class ResetCheck(StartCheck):
     def __init__(self, dut):
-        self.dut = dut
-        self.log = dut._log
-        self.cycle = 0
-        self.after = None
-        self.ready_rise = None
-        self.unknown_at_start = []
-        self.checked = 0
-
-        # apb
-        self.accesses = deque()
-        self.access = None
-        self.access_stage = None
-        self.completed = []
+        super().__init__(dut, CLOCK_PERIOD_PS, RESET_CYCLES, CONTROL_OUTPUTS, INPUTS,
+                         dict.fromkeys(CONTROL_OUTPUTS, 0), address_id=ADDRESS_ID, id_value=ID_VALUE,
+                         address_unmapped=ADDRESS_UNMAPPED)
 
         # input link, as its sender sees it
         self.in_ready = 0
@@ -100,50 +81,6 @@ class ResetCheck:
         self.returned = [0, 0]
         self.usable = [0, 0]
         self.received = [[], []]
-
-    def fail(self, message):
-        where = f"reset cycle {self.cycle}" if self.after is None else f"cycle {self.after} after reset"
-        raise CheckFailed(f"{where}: {message}")
-
-    # apb
-    def submit(self, write, address, data=0, expected=None):
-        self.accesses.append({"write": write, "address": address, "data": data, "expected": expected})
-
-    def drive_apb(self):
-        dut = self.dut
-        if self.access_stage == "setup":
-            self.access_stage = "access"
-            dut.penable.value = 1
-            return
-        if self.access_stage == "access":
-            return
-        if self.accesses:
-            self.access = self.accesses.popleft()
-            self.access["start"] = self.after
-            self.access_stage = "setup"
-            dut.psel.value = 1
-            dut.penable.value = 0
-            dut.pwrite.value = int(self.access["write"])
-            dut.paddr.value = self.access["address"]
-            dut.pwdata.value = self.access["data"]
-            return
-        dut.psel.value = 0
-        dut.penable.value = 0
-
-    def sample_apb(self, values):
-        if self.access_stage != "access" or values["pready"] == 0:
-            return
-        access = self.access
-        access["complete"] = self.after
-        access["error"] = values["pslverr"]
-        if not access["write"]:
-            data = self.dut.prdata.value
-            if not known(data):
-                self.fail(f"prdata {data} at the end of the read of {access['address']:#05x}")
-            access["read_data"] = int(data)
-        self.completed.append(access)
-        self.access = None
-        self.access_stage = None
 
     # input link
     def drive_input(self):
@@ -208,42 +145,19 @@ class ResetCheck:
             self.fail(f"word on channel {channel} without a credit")
         self.returns[channel].append(self.after + RETURN_DELAY)
 
-    # per cycle
-    def drive(self):
-        if self.after is not None:
-            self.drive_apb()
-            self.drive_input()
-            self.drive_output()
-
-    def sample(self):
-        values = {}
-        for name in CONTROL_OUTPUTS:
-            value = getattr(self.dut, name).value
-            if not known(value):
-                self.fail(f"{name} is {value}")
-            values[name] = int(value)
-        self.checked += 1
-        return values
-
-    def check_reset(self):
-        for name in CONTROL_OUTPUTS:
-            value = getattr(self.dut, name).value
-            if not known(value) or int(value) != 0:
-                self.fail(f"{name} is {value} in reset, expected 0")
+    def drive_links(self):
+        self.drive_input()
+        self.drive_output()
 
     def check_running(self, values):
         after = self.after
-        if values["ready"] and self.ready_rise is None:
-            if after == 0:
-                self.fail("ready is high in the first cycle after reset")
-            self.ready_rise = after
-            self.log.info("ready rose in cycle %d after reset", after)
+        if values["ready"] and self.ready_rise is None and after == 0:
+            self.fail("ready is high in the first cycle after reset")
+        if self.watch_ready(values["ready"]):
             for channel in (CHANNEL_EVENT, CHANNEL_SERVICE):
                 self.returns[channel].extend(after + 1 + step for step in range(LINK_CREDITS))
         if self.ready_rise is None and after >= READY_LATEST:
             self.fail(f"ready still low {after} cycles after reset")
-        if self.ready_rise is not None and not values["ready"]:
-            self.fail("ready fell")
 
         if after == SETTLED:
             self.submit(False, ADDRESS_STATUS, expected=STATUS_READY | STATUS_STARTED | STATUS_COMPRESSED)
@@ -259,40 +173,8 @@ class ResetCheck:
         self.sample_output(values)
         self.sample_apb(values)
 
-    async def run(self):
-        dut = self.dut
-        for name in INPUTS:
-            getattr(dut, name).value = Immediate(0)
-        dut.clk.value = Immediate(0)
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False)
-
-        # before the first edge the registers must still be unknown, or the start from X is not real
-        await ReadOnly()
-        self.unknown_at_start = [name for name in CONTROL_OUTPUTS if not known(getattr(dut, name).value)]
-        if "ready" not in self.unknown_at_start:
-            self.fail(f"ready is {dut.ready.value} before the first clock edge")
-
-        # first access in the first cycle after reset
-        self.submit(False, ADDRESS_ID, expected=ID_VALUE)
-        self.submit(False, ADDRESS_UNMAPPED)
-
-        while True:
-            await FallingEdge(dut.clk)
-            if self.cycle == RESET_CYCLES:
-                dut.rst_n.value = 1
-                self.after = 0
-            self.drive()
-            await ReadOnly()
-
-            # rst_n is low from time zero, so every reset cycle follows an edge in reset
-            if self.after is None:
-                self.check_reset()
-            else:
-                self.check_running(self.sample())
-                if self.after >= END and self.access is None and not self.accesses:
-                    break
-                self.after += 1
-            self.cycle += 1
+    def finished(self):
+        return self.after >= END
 
     def check_credits(self):
         # each start grants one credit per channel in each of the eight cycles after the first cycle with
@@ -325,23 +207,6 @@ class ResetCheck:
         if self.received[CHANNEL_EVENT] != expected:
             raise CheckFailed(f"event channel carried {[hex(data) for data in self.received[CHANNEL_EVENT]]}, "
                               f"expected {[hex(data) for data in expected]}")
-
-    def check_accesses(self):
-        if self.access is not None or self.accesses:
-            raise CheckFailed("an APB access did not complete")
-        first = self.completed[0]
-        if first["address"] != ADDRESS_ID or first["start"] != 0 or first["complete"] != 1:
-            raise CheckFailed(f"first ID read started {first['start']} and completed {first['complete']}, "
-                              "expected 0 and 1")
-        for access in self.completed:
-            address = access["address"]
-            error_expected = address == ADDRESS_UNMAPPED
-            if access["error"] != error_expected:
-                raise CheckFailed(f"access to {address:#05x} completed with PSLVERR {access['error']}")
-            expected = access["expected"]
-            if expected is not None and access["read_data"] != expected:
-                raise CheckFailed(f"{address:#05x} read {access['read_data']:#x} in cycle {access['complete']}, "
-                                  f"expected {expected:#x}")
 
 
 @cocotb.test()
