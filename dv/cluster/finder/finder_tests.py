@@ -286,6 +286,13 @@ class FinderBench:
         self.refused_headers = 0
         self.first_request_cycle = None
         self.last_request_cycle = None
+        self.header_cycles = []
+
+        # parser that takes a header only on header_ready, and an emitter that can hold its done
+        self.gate_headers = False
+        self.header_ready_before = False
+        self.gated_waits = 0
+        self.hold_done = False
 
         self.state = "idle"
         self.seed_reads = deque()
@@ -363,6 +370,7 @@ class FinderBench:
         self.done_now = False
         self.offer = None
         self.empty_history.clear()
+        self.header_ready_before = False
 
     async def _run(self):
         dut = self.dut
@@ -394,6 +402,10 @@ class FinderBench:
 
         # fill port, noise while idle
         paused = self.pause_at is not None and self.accepted >= self.pause_at
+        if (self.current is None and self.requests and self.gate_headers and not self.in_reset
+                and self.requests[0].op == FILL_HEADER and not self.header_ready_before):
+            self.gated_waits += 1
+            paused = True
         if self.current is None and self.requests and not self.in_reset and not paused and rng.random() < policy.fill:
             self.current = self.requests.popleft()
         request = self.current
@@ -427,7 +439,7 @@ class FinderBench:
                 seed_read = 1
             if self.store_reads and rng.random() < policy.read:
                 store_read = 1
-        elif self.state == "done":
+        elif self.state == "done" and not self.hold_done:
             if self.done_wait == 0:
                 self.done_now = True
             else:
@@ -455,6 +467,15 @@ class FinderBench:
         if first >= FREE_GRACE:
             self.check(self.read(dut.vote_disagree, "vote_disagree") == 0, "vote_disagree without an upset")
 
+        # header_ready from the contexts held before this edge and a release at it
+        held = self.headers_taken - len(self.dones)
+        header_ready = self.read(dut.header_ready, "header_ready")
+        expected = int(held < 2 or self.done_now)
+        released = ", one released at this edge" if self.done_now else ""
+        self.check(header_ready == expected,
+                   f"header_ready {header_ready}, expected {expected} with {held} context(s) held{released}")
+        self.header_ready_before = header_ready
+
         # fill handshake
         request = self.current
         if request is not None:
@@ -466,9 +487,12 @@ class FinderBench:
                 self.last_request_cycle = self.cycle
                 if request.op == FILL_HEADER:
                     self.headers_taken += 1
+                    self.header_cycles.append(self.cycle)
                 self.current = None
             elif request.op != FILL_HEADER:
                 self.check(False, f"{request} refused, the finder must take one request every cycle")
+            elif self.gate_headers:
+                self.check(False, "header refused in the cycle after header_ready")
             else:
                 self.refused_headers += 1
                 self.check(first < FREE_GRACE or self.held() >= 2,
@@ -776,6 +800,43 @@ async def reset_mid_event(dut):
     checked = bench.contexts_checked
     await bench.drain()
     bench.check(bench.contexts_checked == checked + 2, "events after the reset were not handed over")
+
+
+# The parser takes a header only on header_ready and offers it in the next cycle. Each round holds
+# the drained context's done until the next header has waited, so both contexts are held.
+@cocotb.test()
+async def header_ready_release(dut):
+    bench = FinderBench(dut, "header_ready_release")
+    bench.gate_headers = True
+    bench.hold_done = True
+    await bench.start()
+    rng = bench.random
+    sizes = (6, 0, 12, 3, 64, 1)
+    for size in sizes:
+        bench.add(make_event(bench, block_places(rng, size, (2, 6), (700, 705), 2)))
+
+    for round_index in range(len(sizes) - 2):
+        end = bench.cycle + 2000
+        while not (bench.state == "done" and bench.headers_taken - len(bench.dones) == 2
+                   and bench.current is None and bench.requests and bench.requests[0].op == FILL_HEADER):
+            bench.check(bench.cycle < end, f"round {round_index}: both contexts never held")
+            await FallingEdge(dut.clk)
+
+        for _ in range(8 + round_index):
+            await FallingEdge(dut.clk)
+
+        taken = bench.headers_taken
+        bench.hold_done = False
+        while bench.headers_taken == taken:
+            bench.check(bench.cycle < end, f"round {round_index}: waiting header never taken")
+            await FallingEdge(dut.clk)
+        bench.hold_done = True
+        bench.log.info(f"round {round_index}: context released in cycle {bench.dones[-1]}, header taken in cycle "
+                       f"{bench.header_cycles[-1]}")
+
+    bench.hold_done = False
+    await finish(bench, len(sizes))
+    bench.log.info(f"{bench.gated_waits} cycles with a header held back")
 
 
 async def run_random(dut, name, policy, events):

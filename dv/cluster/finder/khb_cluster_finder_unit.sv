@@ -16,6 +16,7 @@ module khb_cluster_finder_unit
     input logic fill_last,
     input logic fill_error,
     input logic fill_overflow,
+    output logic header_ready,
 
     // hand-over and context reads
     output logic handover_valid,
@@ -46,6 +47,7 @@ module khb_cluster_finder_unit
   assign fill_bus.error = fill_error;
   assign fill_bus.overflow = fill_overflow;
   assign fill_ready = fill_bus.ready;
+  assign header_ready = fill_bus.header_ready;
 
   // emitter side
   assign handover_valid = context_bus.handover_valid;

@@ -25,6 +25,7 @@ TESTS = [
     "raw_between",
     "seed_upsets",
     "contexts_busy",
+    "header_ready_release",
     "handover_backpressure",
     "cut_events",
     "reset_mid_event",
