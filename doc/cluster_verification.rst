@@ -150,22 +150,21 @@ the hit buffer's script (``syn/khb_synth.tcl``, top and file list given by
 ``KHB_SYN_TOP`` and ``KHB_SYN_LIST``), and ``make timing-cluster`` times the
 default netlist with OpenSTA against ``syn/khb.sdc`` at 3,125 ps, with an
 ideal clock and no wires. The context store maps to ten
-``fakeregfile_128x64`` macros. The figures below are for the RTL at the
-commit that resets the emitter's overflow record.
+``fakeregfile_128x64`` macros. The figures below are for the RTL that ships.
 
 =============== ========== ========== ========= =========
 unit            cells      flip-flops cells     flip-flops
                 (default)  (default)  (lite)    (lite)
 =============== ========== ========== ========= =========
-u_finder        33,982     4,256      33,660    4,150
+u_finder        33,854     4,256      33,785    4,150
 u_rx            5,571      1,133      5,725     1,077
-u_emitter       3,181      638        2,792     444
-u_packer        3,020      360        2,852     332
-u_regs          1,357      202        1,340     198
-u_parser        822        197        548       115
+u_emitter       3,166      639        2,772     449
+u_packer        2,966      360        2,852     332
+u_regs          1,368      202        1,358     198
+u_parser        808        197        562       115
 u_tx            379        99         328       77
 top level       3          0          3         0
-total           48,315     6,885      47,248    6,393
+total           48,115     6,886      47,385    6,398
 =============== ========== ========== ========= =========
 
 Most of the finder's cells are the multiplexers that write and read its 64
@@ -177,11 +176,11 @@ lite build. A single copy that drives a port is named after the port in the
 netlist, so the check follows those names, and it fails when one flip-flop
 stands for several copy bits.
 
-The worst setup slack is +692.1 ps, on the path from ``paddr`` to
-``pslverr`` through the registers, which the port budgets of the SDC set.
-Register to register the worst setup slack is +1,209.4 ps, into a counter of
-the registers, and the finder's compare and pick have +1,870.9 ps. The worst
-hold slack is +12.6 ps, into the ``ready`` register.
+The worst setup slack is +706.7 ps, on a path into ``prdata``, whose output
+budget the SDC sets. Register to register the
+worst setup slack is +1,091.6 ps, into a counter of the registers, and the
+finder's compare and pick have +1,921.4 ps. The worst hold slack is +12.6 ps,
+into the ``ready`` register.
 
 Gate level
 ----------
@@ -205,7 +204,7 @@ and the seed position next to it are now reset.
 Layout
 ------
 
-The compressor has 48,315 cells at full size, past the 40,000 cells of one
+The compressor has 48,115 cells at full size, past the 40,000 cells of one
 layout, so ``make pnr-cluster`` lays it out whole with contexts of 32 records
 (``KHB_CLUSTER_LAYOUT_SIZE``, which only the layout configuration sets). The
 seed table halves, and the context store maps to five macros. The layout uses

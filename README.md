@@ -101,7 +101,7 @@ out of CI, and so does `make formal-entry`, which would add about ten minutes to
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). Port budgets give the neighbouring register one third of
-the period. The compressor has 47,929 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
+the period. The compressor has 48,115 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
 instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the layout configuration). `doc/verification.rst` and
 `doc/cluster_verification.rst` give the detail of every result below.
 
@@ -132,13 +132,13 @@ The cluster compressor, with the targets of its specification:
 | throughput of a mix, 0.5 | 0.524 input words per cycle for 64 and 1 records alternating | `make test` |
 | latency, 8 cycles | header 6 to 7 cycles after the last announced record | `make test` |
 | compression, half | 834 payload words for 1,768 record words (0.472) | `make test` |
-| service wait, 64 cycles | 40 cycles at most, 41 in the lite build | `make test` |
+| service wait, 64 cycles | 34 cycles at most | `make test` |
 | lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event | `make test` |
 | coverage, 90% | lines 100%, branches 99.2%, every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
 | mutants | 30 rows, 26 killed, 4 proved equivalent by eqy | `make mutants` |
 | three copies | 20 registers, 250 bits, 750 flip-flops, three per bit | `make synth-cluster` |
-| clock, 320 MHz | 48,315 cells, setup slack +692.1 ps and hold +12.6 ps before placement | `make timing-cluster` |
+| clock, 320 MHz | 48,115 cells, setup slack +706.7 ps and hold +12.6 ps before placement | `make timing-cluster` |
 | gate level | both netlists from X, control outputs known after reset, clustered, raw and overflow traffic equal to the model | `make gate-cluster` |
 | layout, 320 MHz | whole with contexts of 32, 34,661 cells, no DRC, setup +403.5 / hold +71.8 ps at WC and +706.0 / +35.9 ps at BC | `make pnr-cluster` |
 
@@ -178,9 +178,10 @@ Known issues of the cluster compressor:
 - Layout RTL: the layout was made before the emitter's overflow record and seed position were put in reset for the
   gate-level run from X. That change is the only one to the compressor's RTL since, and the layout has not been run
   again.
-- Unprotected words in flight: the header and summary words held in a context, the emitter's field queue, the
-  packer's word queue and the parser's request carry no parity, so an upset there can send a wrong header or misframe
-  one event without a flag. The STATUS bits, the counters and the output word register are single registers.
+- Unprotected words in flight: the header and summary words held in a context, the parser's request, the finder's
+  compare and write stages with their valid bits, the emitter's field queue and the packer's word queue carry no
+  parity, so an upset there can send a wrong header or record, lose a record as an empty field, or misframe one event
+  without a flag. The STATUS bits, the counters and the output word register are single registers.
 - Records past the 64th: an upset in the receiver buffer that turns such a record word into a header or summary cuts
   its event after the summary has left, and the lost records become empty fields with their error bit clear, so only
   PARITY_ERRORS and FORMAT_ERRORS show it.
