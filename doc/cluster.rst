@@ -357,9 +357,9 @@ CONTROL bit 0 selects compressed (1) or bypass (0) mode. A new value is
 applied at a header. A header that arrives while the requested mode differs
 from the mode in force waits in the receiver until both contexts, the emitter
 and the packer are empty, and that header and every later one are in the new
-mode. The packer counts as empty when it holds no whole word, so a partial
-payload word left open by an upset of a last flag does not hold the change. The
-next header then closes that word. The mode in force is STATUS bit 6 and a
+mode. The packer counts as empty when its word queue is empty, even while it
+holds part of a payload word, so a word left open by an upset of a last flag
+does not hold the change. The next header then closes that word. The mode in force is STATUS bit 6 and a
 pending change is STATUS bit 7. Events therefore never interleave across a mode
 change.
 
@@ -402,18 +402,22 @@ Protection
 ----------
 
 In the default build every register whose value outlives one event is
-triplicated and reloads the majority of its copies in every cycle: the
-configuration, the ``ready`` flag, the credit counters of both links, the
-receiver pointers and counts, the context ownership and hand-over state, and
-the emitter and packer control with the announced and sent field counts. A
-cycle in which any copy differs from the others counts one
+triplicated and reloads the majority of its copies in every cycle. These are
+the configuration, the ``ready`` flag, the credit counters of both links and
+the transmitter's arbitration count, the receiver pointers and counts, the
+parser's framing, request control and mode, the context ownership, counts and
+flags, and the emitter and packer control with the announced and sent field
+counts. A cycle in which any copy differs from the others counts one
 VOTE_DISAGREEMENTS. The receiver buffers, the context store and the seed keys
-carry even parity. The header and summary words held in a context, and the
-words and fields in flight between the units, carry no parity, so an upset in
-them is sent unflagged. These include the parser's request, the finder's
-compare and write stages with their valid bits, and the emitter's and the
-packer's queues. The STATUS bits, the counters and the output word
-register are single registers. With ``TRIPLICATE`` set to 0 there is one copy of each and
+carry even parity.
+
+The header and summary words held in a context, and the words and fields in
+flight between the units, carry no parity, so an upset in them is sent
+unflagged. These are the word and record held in the parser's request, the
+finder's compare and write stages with their valid bits, the entries of the
+emitter's field queue and of the packer's word queue, and the packer's partial
+payload word. The STATUS bits, the counters and the output word register are
+single registers. With ``TRIPLICATE`` set to 0 there is one copy of each and
 VOTE_DISAGREEMENTS stays zero.
 
 Registers
@@ -442,7 +446,7 @@ address   name                   access reset       contents
 0x058     PAYLOAD_WORDS          count  0           RECORD-type words sent on the event channel
 0x05C     FORMAT_ERRORS          count  0           words dropped by the format checks, and cuts by a header
 0x060     OVERFLOW_ERRORS        count  0           words that arrived without a credit
-0x064     PARITY_ERRORS          count  0           words that failed a parity check
+0x064     PARITY_ERRORS          count  0           failed parity checks of words and seed keys
 0x068     CREDIT_ERRORS          count  0           output credits returned past 8
 0x06C     VOTE_DISAGREEMENTS     count  0           cycles in which a triplicated register's copies differ
 ========= ====================== ====== =========== ============================================
@@ -480,6 +484,7 @@ credit return and word on one channel          both counted, so a return at a co
 word and fall of ``in_ready`` in one cycle     the word is dropped without a count
 CONTROL write and a header in one cycle        the header is in either mode, and the order is free
 cut of a waiting event past 64 records         the summary error bit may be set or clear, and the order is free
+fall of ``in_ready`` while a word waits        the waiting word is dropped without a count, so a waiting header opens no event and a waiting overflow record becomes an empty field with its error bit clear
 counter written while counting                 free, the counter holds zero or the amount of that cycle
 W1C write and a new error in one cycle         the bit stays set
 ============================================== ================================================================

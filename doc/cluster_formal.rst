@@ -118,9 +118,10 @@ facts are asserted, and with 1 (``cluster_event_bound``) they are assumed.
 Where the finder is left out, ``khb_cluster_context_source`` plays it. A
 context can be offered in any cycle with any descriptor, and seed and store
 reads return free values one cycle after the request, held until the next
-read as the finder holds them. The offered header must have the HEADER type
-and a summary that was seen the SUMMARY type, because the finder stores only
-words taken as such. ``cluster_record_once`` asserts this of the real finder.
+read as the finder holds them. The offered header must have the HEADER type,
+and a summary that was seen must have the SUMMARY type, because the finder
+stores only words taken as such. ``cluster_record_once`` asserts this of the
+real finder.
 The overflow path, the ready of the field bus (where the packer is left out),
 the transmitter's ``ready``, the service words and both credit returns are
 free inputs in all harnesses. The bypass path is idle, so all events are
@@ -170,8 +171,11 @@ Simulation checkers
 -------------------
 
 Each property also runs as concurrent SVA in the top-level tests of the
-compressor, in both builds. ``python3 -m pytest -n 4 --dist loadfile
-dv/cluster`` ran 217 cases with all checkers bound, and all passed.
+compressor, in both builds, with all checkers bound. The case
+``cluster_probe::probe_lost_last_before_mode_change`` sets
+``upset_in_flight`` in the emitter, packer and link checkers, so the twins of
+``cluster_field_count``, ``cluster_event_order`` and ``cluster_event_bound``
+are off from its upset to the next reset.
 
 .. list-table::
    :header-rows: 1
@@ -221,7 +225,11 @@ Planted faults
 Each task was run once against a planted one-line fault in a scratch copy of
 the RTL. Each proof then failed in its induction step. The same copy was also
 run from reset with the induction facts turned into cover statements, and
-that run failed on the property itself at the step given.
+that run failed on the property itself at the step given. These runs were
+made before the harnesses shared their environment modules. On the shared
+modules, the faults of ``cluster_field_count`` and ``cluster_event_bound``
+were run again, and both proofs failed in their induction step, and from reset
+on the same property at the same step, with the induction facts left out.
 
 .. list-table::
    :header-rows: 1
@@ -262,28 +270,28 @@ the assertion named here.
      - case
      - failed assertion
    * - all raw records of a context are written to its first raw entry
-     - ``mixed_stamps``
+     - ``cluster_shapes::mixed_stamps``
      - ``entry_written_once``
    * - the emitter counts the announced count as reached only once it is
        passed
-     - ``empty_events``
+     - ``cluster_shapes::empty_events``
      - ``header_after_handover``
    * - a header taken over while a field is in the emitter's stage is written
        to the place of that field
-     - ``random_mix_amber``
+     - ``cluster_random::random_mix_amber``
      - ``whole_word_between_events``
    * - the event channel is eligible without a credit
-     - ``random_credit_return``
+     - ``cluster_flow::random_credit_return``
      - ``words_within_held_credits``
    * - the service channel wins whenever it is eligible
-     - ``service_wait``
+     - ``cluster_targets::service_wait``
      - ``event_within_bound``
 
 The finder fault of ``cluster_record_once`` was also run on
-``duplicate_positions``. The second join of the same member position flips
+``cluster_shapes::duplicate_positions``. The second join of the same member position flips
 the seed's parity a second time, so the record checker leaves that context out
 as an upset one, and the case failed on its comparison with the model. The
-credit fault of ``cluster_credit`` stops ``credits_past_eight`` on the model's
+credit fault of ``cluster_credit`` stops ``cluster_flow::credits_past_eight`` on the model's
 CREDIT_ERRORS count before a ninth word is sent, so a fault that sends without
 any credit was used instead.
 

@@ -8,7 +8,7 @@ Verilator. The top-level cases in ``dv/cluster/tests`` run in the default build
 and in the lite build (``TRIPLICATE=0``). The finder, the hardest unit, has
 its own testbench in ``dv/cluster/finder``. Concurrent assertions and cover
 properties sit in the checker modules of ``rtl/khb_cluster_checkers.f``, which
-are bound to the units in every simulation.
+are bound to the units in every RTL simulation.
 
 Tests
 -----
@@ -37,7 +37,9 @@ test module                      contents
 ``cluster_upsets``               flips in every register copy, receiver buffer word, store word and seed key
 ``cluster_random``               randomized mixes on the seeds amber, birch, cedar, dogwood and elder
 ``cluster_probe``                cases written from the specification alone: parity failures of held words, waits in the receiver, ``in_ready`` edges and glitches, cuts while the other context drains, counters while they count, array edges that must not join, a lost last flag before a mode change
-``dv/cluster/finder``            forwarding between back-to-back records, full clusters, array edges, full contexts, raw records, busy contexts, hand-over under back-pressure, cuts, reset, random events, one request per cycle
+``dv/cluster/finder``            forwarding between back-to-back records, full clusters, array edges, full contexts, raw records, busy contexts, hand-over under back-pressure, cuts, reset, random events, one request per cycle, a header offered as a context is released, and ``header_ready`` in every cycle
+``dv/cluster/model``             the model's cluster rule, field layouts, packing, errors, modes and registers against cases worked by hand
+``dv/cluster/tb``                the unpacker against the model's output and against corrupted streams
 ``dv/cluster/chain``             the hit buffer feeding the compressor from one reset
 ================================ ===============================================================
 
@@ -70,8 +72,8 @@ the fix.
    * - A header that found both contexts held was taken into the parser's
        request, so the receiver granted a ninth word and a fall of
        ``in_ready`` sent that header as a cut event.
-     - The parser takes a header only while a context is free or is freed
-       at that edge.
+     - In compressed mode the parser takes a header only while a context is
+       free or is freed at that edge.
      - ``cluster_probe::probe_header_waits``
    * - An overflow record was taken into the parser's request before the
        emitter had sent the fields of its context, so a fall of ``in_ready``
@@ -81,7 +83,7 @@ the fix.
      - ``cluster_probe::probe_overflow_waits_in_receiver``
    * - An upset of the last flag in the emitter's field queue left the packer
        open, and a mode change then waited for the packer for good.
-     - The packer counts as empty without a whole word queued, and the next
+     - The packer counts as empty while its word queue is empty, and the next
        header closes the open word.
      - ``cluster_probe::probe_lost_last_before_mode_change``
    * - A head whose seed key and stored record both failed counted one in
@@ -90,8 +92,8 @@ the fix.
      - ``cluster_probe::probe_head_double_parity``
 
 The case with the lost last flag sets ``upset_in_flight`` in the emitter,
-packer and link checkers, which turns their framing assertions off until the
-next reset, because such an upset is sent unflagged by design.
+packer and link checkers, which turns off every assertion of those checkers
+until the next reset, because such an upset is sent unflagged by design.
 
 Targets
 ~~~~~~~
@@ -137,10 +139,27 @@ Coverage
 ``rtl/khb_cluster.f`` and the data files of the compressor's runs, whose names
 start with ``cluster-``. The chain test records no coverage. The targets and
 rules are those of the hit buffer. Exclusions go in
-``dv/coverage/cluster_exclusions.txt``, which holds none.
+``dv/coverage/cluster_exclusions.txt``, which holds eight lines of
+``khb_pkg``. Six are constant functions evaluated only at elaboration, and two
+are crossing functions of the hit buffer that the compressor never calls.
 
-The test plan cover points are the properties of
+The test plan cover points are the 26 properties of
 ``rtl/checkers/khb_cluster_plan_cover.sv``, bound to ``khb_cluster_top``.
+
+=========== ==============================================================================
+group       cover properties
+=========== ==============================================================================
+input link  ``in_ready_rises_late``, ``in_ready_falls_mid_event``, ``word_without_credit``
+events      ``empty_event``, ``raw_record``, ``full_context``, ``event_cut``, ``overflow_event_closed``, ``overflow_waits_for_emitter``, ``header_waits_for_context``, ``handover_while_filling``, ``empty_field_sent``
+mode        ``mode_to_bypass``, ``mode_to_compressed``, ``mode_change_waits``
+errors      ``receiver_parity_error``, ``store_parity_error``, ``seed_parity_error``, ``format_error``, ``output_credit_past_eight``, ``vote_disagreement``
+link        ``service_beside_event_word``
+resets      ``reset_mid_traffic``, ``after_reset_apb``, ``after_reset_output_credit``, ``after_reset_input_word``
+=========== ==============================================================================
+
+``header_waits_for_context`` and ``overflow_waits_for_emitter`` watch the word
+at the head of the receiver's event buffer, which waits there for a context or
+for the emitter.
 
 Synthesis and timing
 --------------------
@@ -193,8 +212,16 @@ and then credits, a service word, an empty event and register reads.
 ``traffic_from_x`` passes small clustered events, raw records by flag and by
 stamp, an empty event and one event of 70 records with raw records on both
 sides of the 64th, with three service words, and compares every output word
-with the model. Both cases pass on both netlists. Each netlist builds in
-about 6 s, and each case runs in 8 to 13 s.
+with the model. The netlists of the RTL that ships gave these results.
+
+======== ================== ====== ====
+netlist  case               result time
+======== ================== ====== ====
+default  ``reset_from_x``   pass   6 s
+default  ``traffic_from_x`` pass   10 s
+lite     ``reset_from_x``   pass   6 s
+lite     ``traffic_from_x`` pass   11 s
+======== ================== ====== ====
 
 The lite netlist first sent a payload word with an unknown bit. The emitter's
 overflow record register was not reset, and the merged field multiplexers of
@@ -235,23 +262,26 @@ k-induction that every record taken by the finder is written once and read
 once for a field of its own event, that an event's fields equal its announced
 count, that events never interleave on the output, that no output channel
 sends more words than credits returned, and that a handed-over event of n
-fields has its last word taken within n + n/7 + 12 cycles with ``ready`` and
+fields has its last word taken within n + ⌊n/7⌋ + 12 cycles with ``ready`` and
 an event credit. Each has a concurrent twin in a bound checker that runs in
 every compressor case, and each failed against a planted fault in a scratch
 copy. ``doc/cluster_formal.rst`` describes the harnesses, their assumptions,
-the twins, the planted faults and what the proofs leave out. In the
-clean-clone CI run the five tasks took 77, 23, 13, 9 and 1 s, four tasks at a
-time.
+the twins, the planted faults, what the proofs leave out and their run
+times.
 
 Mutants
 -------
 
-The compressor's 30 rows of ``dv/mutants/mutants.tsv`` (M36 to M65) were drawn
-in one draw with the seed name ``cluster-first`` from ``rtl/cluster``, half
-in control lines, and committed before any run. Each row names the test that
-was chosen for its file before the run (the finder's unit testbench for the
-finder, ``register_access`` for the registers, ``random_credit_return`` for
-the transmitter, ``random_mix_amber`` for the other units). Two rows survived
+``make mutants`` runs the compressor's 30 rows of ``dv/mutants/mutants.tsv``
+(M36 to M65) with the hit buffer's. They were drawn in one draw with the seed
+name ``cluster-first`` from ``rtl/cluster``, half in control lines, and
+committed before any run. Each row names the test that was chosen for its
+file before the run (the finder's unit testbench for the finder,
+``cluster_registers::register_access`` for the registers, where no row fell,
+``cluster_flow::random_credit_return`` for the transmitter, and
+``cluster_random::random_mix_amber`` for the other units). When the RTL
+changed, ``dv/mutants/follow.py`` moved each row to the line that still holds
+its old text. Two rows survived
 their first test, and each now names a new case that kills it
 (``cluster_shapes::overflow_behind_context`` for M41 and
 ``cluster_errors::cut_event_frees_context`` for M50). Four were proved

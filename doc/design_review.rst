@@ -438,8 +438,7 @@ The plan of the cluster compressor was reviewed the same way, by a reviewer who
 read only the requirements, the plan and the hit buffer's link and event
 formats. Every fix below is part of the compressor as built. Test names are
 ``module::testcase`` for the compressor's top-level cases in
-``dv/cluster/tests``, which run in both builds unless
-``dv/cluster/tests/test_cluster_top.py`` limits them, and
+``dv/cluster/tests``, which all run in both builds, and
 ``dv/cluster/finder::testcase`` for the finder's unit cases.
 
 .. list-table::
@@ -487,7 +486,7 @@ formats. Every fix below is part of the compressor as built. Test names are
        the seed keys carry parity, and an update never re-encodes a failed
        word. The emitter pads or cuts to the announced count.
      - ``cluster_upsets::upset_registers``, ``upset_buffers``,
-       ``upset_stores`` and ``upset_everything``, and
+       ``upset_stores``, ``upset_seed_keys`` and ``upset_everything``, and
        ``dv/cluster/finder::seed_upsets``.
    * - CR-4
      - A 64-record event followed by a 1-record event, repeated, fills both
@@ -509,8 +508,8 @@ formats. Every fix below is part of the compressor as built. Test names are
        fields.
      - ``cluster_errors::header_cuts_long_event`` (a cut after the summary
        left), ``cluster_upsets::upset_stores`` (store parity failures in late
-       fields), and the emitter checker's assertion that an event's fields
-       equal its announced count.
+       fields), and the emitter checker's ``announced_fields`` and
+       ``summary_announces_count`` assertions.
    * - CR-6
      - Greedy 3 x 3 windows split lines of four regions along a column, so
        the compression target fails on such a workload.
@@ -532,7 +531,9 @@ formats. Every fix below is part of the compressor as built. Test names are
      - A header that finds a mode change pending waits until both contexts,
        the emitter and the packer are empty. The summary marks a compressed
        event.
-     - ``cluster_modes::bypass_switch`` and ``mode_change_pending``.
+     - ``cluster_modes::bypass_switch`` and ``mode_change_pending``, and
+       ``cluster_probe::probe_lost_last_before_mode_change`` for a packer
+       word left open by an upset.
    * - CR-9
      - The seed table with member indices is about 5,200 bits per context,
        above the RAM wrappers' threshold.

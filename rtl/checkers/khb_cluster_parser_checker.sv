@@ -6,6 +6,7 @@ module khb_cluster_parser_checker
     input logic rst_n,
     input logic event_valid,
     input logic event_ready,
+    input word_type_e event_type,
     input logic event_flush,
     input logic fill_valid,
     input logic fill_ready,
@@ -15,6 +16,7 @@ module khb_cluster_parser_checker
     input logic fill_last,
     input logic fill_error,
     input logic fill_overflow,
+    input logic fill_header_ready,
     input logic overflow_valid,
     input logic overflow_ready,
     input logic overflow_close,
@@ -24,6 +26,7 @@ module khb_cluster_parser_checker
     input logic bypass_whole,
     input logic [WORD_W-1:0] bypass_data,
     input logic compress_active,
+    input logic in_overflow,
     input logic pipeline_idle
 );
 
@@ -44,10 +47,12 @@ module khb_cluster_parser_checker
   logic fill_taken;
   logic overflow_taken;
   logic any_valid;
+  logic event_taken;
 
   assign fill_taken = fill_valid && fill_ready;
   assign overflow_taken = overflow_valid && overflow_ready;
   assign any_valid = fill_valid || overflow_valid || bypass_valid;
+  assign event_taken = event_valid && event_ready;
 
   // context being filled and overflow still to close
   logic filling;
@@ -158,6 +163,20 @@ module khb_cluster_parser_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       overflow_valid |-> overflow_open && !filling);
 
+  // waits in the receiver
+  header_taken_with_context :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      event_taken && event_type == WORD_HEADER && compress_active |-> fill_header_ready);
+
+  header_request_taken_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fill_valid && fill_op == FILL_HEADER |-> fill_ready);
+
+  overflow_record_taken_with_emitter :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      event_taken && event_type == WORD_RECORD && compress_active && in_overflow |->
+      overflow_ready);
+
 endmodule
 
 bind khb_cluster_parser khb_cluster_parser_checker u_checker (
@@ -165,6 +184,7 @@ bind khb_cluster_parser khb_cluster_parser_checker u_checker (
     .rst_n(rst_n),
     .event_valid(event_bus.valid),
     .event_ready(event_bus.ready),
+    .event_type(word_type),
     .event_flush(event_bus.flush),
     .fill_valid(fill_bus.valid),
     .fill_ready(fill_bus.ready),
@@ -174,6 +194,7 @@ bind khb_cluster_parser khb_cluster_parser_checker u_checker (
     .fill_last(fill_bus.last),
     .fill_error(fill_bus.error),
     .fill_overflow(fill_bus.overflow),
+    .fill_header_ready(fill_bus.header_ready),
     .overflow_valid(overflow_bus.valid),
     .overflow_ready(overflow_bus.ready),
     .overflow_close(overflow_bus.close),
@@ -183,5 +204,6 @@ bind khb_cluster_parser khb_cluster_parser_checker u_checker (
     .bypass_whole(bypass_bus.whole),
     .bypass_data(bypass_bus.data),
     .compress_active(compress_active),
+    .in_overflow(frame.state == FRAME_OVERFLOW),
     .pipeline_idle(pipeline_idle)
 );

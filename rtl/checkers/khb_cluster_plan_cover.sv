@@ -36,11 +36,12 @@ module khb_cluster_plan_cover
   logic fill_last;
   logic fill_overflow;
   logic fill_raw;
-  logic fill_waits;
   logic handover_taken;
   logic overflow_taken;
   logic overflow_close;
   logic overflow_waits;
+  word_type_e waiting_type;
+  logic header_waits;
   logic event_word_waiting;
   logic service_taken;
   logic event_word_ready;
@@ -50,11 +51,14 @@ module khb_cluster_plan_cover
   assign fill_last = fill_bus.last;
   assign fill_overflow = fill_bus.overflow;
   assign fill_raw = fill_bus.record.raw;
-  assign fill_waits = fill_bus.valid && !fill_bus.ready;
   assign handover_taken = context_bus.handover_valid && context_bus.handover_ready;
   assign overflow_taken = overflow_bus.valid && overflow_bus.ready;
   assign overflow_close = overflow_bus.close;
-  assign overflow_waits = overflow_bus.valid && !overflow_bus.ready;
+  assign waiting_type = word_type_e'(event_words.data[WORD_W-1-:WORD_TYPE_W]);
+  assign header_waits = event_words.valid && !event_words.ready && waiting_type == WORD_HEADER &&
+      !u_parser.open && u_parser.header_wait;
+  assign overflow_waits = event_words.valid && !event_words.ready && waiting_type == WORD_RECORD &&
+      u_parser.record_wait;
   assign event_word_waiting = event_words.valid;
   assign service_taken = service_words.valid && service_words.ready;
   assign event_word_ready = packed_words.valid;
@@ -111,8 +115,7 @@ module khb_cluster_plan_cover
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) overflow_waits);
 
   header_waits_for_context :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      fill_waits && fill_op == FILL_HEADER);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) header_waits);
 
   handover_while_filling :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) handover_taken && fill_taken);

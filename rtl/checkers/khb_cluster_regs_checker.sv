@@ -41,7 +41,7 @@ module khb_cluster_regs_checker
   localparam logic [APB_ADDR_W-1:0] ADDRESS_FIRST_COUNTER = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDRESS_LAST_COUNTER = 12'h06C;
   localparam int STATUS_FIRST_W1C = 1;
-  localparam int AMOUNT_W = 2;
+  localparam int AMOUNT_W = 3;
   localparam logic [COUNTER_W-1:0] COUNTER_MAX = '1;
 
   logic access;

@@ -77,7 +77,7 @@ event by cluster fields packed into 62-bit payloads. Its specification is `doc/c
 
 ## Running
 
-The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`, SymbiYosys with yices and boolector,
+The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`, SymbiYosys with yices, boolector and bitwuzla,
 eqy, Icarus Verilog 13, OpenSTA and OpenROAD-flow-scripts with its ASAP7 platform (`FLOW_HOME`). `.ci/run` installs
 cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is `make test`.
 
@@ -86,7 +86,7 @@ cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is 
 | `make lint`, `make elab` | Verible format check, Verilator `-Wall` and slang, and Yosys structural checks, on both builds | yes |
 | `make test` | unit tests, and top-level tests of both builds, instrumented for coverage (`COVERAGE=0` for plain builds) | yes |
 | `make coverage-report` | line, branch and cover-point coverage of the last `make test` (`make coverage` runs both) | yes |
-| `make formal` | SymbiYosys proofs and covers at 2 banks of 16 entries | yes |
+| `make formal` | SymbiYosys proofs and covers at 2 banks of 16 entries, and the compressor's proofs at contexts of 4 records | yes |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv` against its test | yes |
 | `make formal-entry` | bounded run of every entry ghost fact, about ten minutes | no |
 | `make synth`, `make timing` | ASAP7 synthesis of both builds, three-copy check, OpenSTA before placement | no |
@@ -178,16 +178,16 @@ Known issues of the cluster compressor:
 - Layout RTL: the layout was made before the emitter's overflow record and seed position were put in reset for the
   gate-level run from X. That change is the only one to the compressor's RTL since, and the layout has not been run
   again.
-- Unprotected words in flight: the header and summary words held in a context, the parser's request, the finder's
-  compare and write stages with their valid bits, the emitter's field queue and the packer's word queue carry no
-  parity, so an upset there can send a wrong header or record, lose a record as an empty field, or misframe one event
+- Unprotected words in flight: the header and summary words held in a context, the word and record held in the
+  parser's request, the finder's compare and write stages with their valid bits, and the entries of the emitter's
+  field queue and of the packer's word queue carry no parity, so an upset there can send a wrong header or record, lose a record as an empty field, or misframe one event
   without a flag. The STATUS bits, the counters and the output word register are single registers.
 - Records past the 64th: an upset in the receiver buffer that turns such a record word into a header or summary cuts
   its event after the summary has left, and the lost records become empty fields with their error bit clear, so only
   PARITY_ERRORS and FORMAT_ERRORS show it.
 - Unreached RTL: the emitter's arm for an announced count reached while overflow records are still open, which only an
   upset of its counts reaches.
-- The chain test of the hit buffer feeding the compressor runs in the default build only and records no coverage.
+- Chain test: the hit buffer feeding the compressor runs in the default build only and records no coverage.
 - CI run time: the last clean-clone run with the compressor took 2,640 s, past the 40 minutes that CI must stay under.
   Lint and elaboration now run in parallel, and the formal and mutant runners start their longest tasks first, but no
   whole run has been timed since.
