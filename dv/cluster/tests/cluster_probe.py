@@ -13,6 +13,7 @@ from khb_cluster_model import (
     EVENT_CHANNEL,
     HEADER,
     KIND_HEAD,
+    MASK_STEPS,
     PAYLOAD_BITS,
     RECORD,
     SERVICE,
@@ -26,13 +27,18 @@ from khb_cluster_model import (
     UNCORRECTABLE_BIT,
     Dropped,
     Word,
+    empty_field,
     encode_event,
     header_tag,
     header_word,
+    member_field,
     pack_fields,
+    record_hit_map,
     record_region,
+    record_tots,
     run_stream,
     service_word,
+    summary_count,
     summary_word,
     word_column,
     word_record,
@@ -1073,3 +1079,157 @@ async def probe_overflow_waits_in_receiver(dut):
 
     env.send_event(event_stream(source, (5, 70)))
     await env.check()
+
+
+# one mask bit of a waiting seed key flipped
+
+MASK_FIELD_SHIFT = 20
+STORE_DATA_BITS = 45
+UPSET_SEED = 1
+UPSET_SEED_MASK = 0b0101_0010
+
+# (column, region, stamp offset), seeds first, so that the seed at (8, 1100) is seed 1 and holds
+# members at mask bits 1, 4 and 6
+MASK_SEEDS = ((3, 1000, 1), (8, 1100, 2), (12, 1200, 0))
+MASK_MEMBERS = ((8, 1101, 2), (4, 1000, 1), (9, 1100, 2), (7, 1100, 2), (13, 1201, 0))
+PRIMER_SEEDS = ((10, 700, 0), (2, 600, 0))
+
+
+def placed(rng, crossing, positions):
+    return [random_hit(rng, column, region, (crossing + offset) % 512) for column, region, offset in positions]
+
+
+def even_parity(value):
+    return bin(value).count("1") % 2 == 0
+
+
+def outline(event):
+    return [(field["kind"], field["error"]) for field in unpack_event(event).fields]
+
+
+def with_mask_upset(event, seed, mask, added):
+    encoded = encode_event(event.header, event.summary, event.records, event.cut, event.header_parity,
+                           event.summary_parity)
+    fields = list(encoded.fields)
+    start = [index for index, (value, _) in enumerate(fields) if value & 0x3 == KIND_HEAD][seed]
+    value, width = fields[start]
+    stored_bits = [bit for bit in range(8) if value >> MASK_FIELD_SHIFT >> bit & 1]
+    members = dict(zip(stored_bits, fields[start + 1:start + 1 + len(stored_bits)]))
+    members.update(added)
+    head = value & ~(0xFF << MASK_FIELD_SHIFT) | mask << MASK_FIELD_SHIFT | 1 << FIELD_ERROR_BIT
+    sent = [(head, width)] + [members[bit] for bit in range(8) if mask >> bit & 1]
+    fields[start:start + 1 + len(stored_bits)] = sent
+
+    # the emitter stops at the announced count, or fills it with flagged empty fields
+    announced = summary_count(event.summary)
+    fields = fields[:announced] + [empty_field(error=True)] * (announced - len(fields))
+    return encoded.words[:2] + pack_fields(fields)
+
+
+async def mask_upset(dut, bit, raw):
+    env = ClusterEnv(dut, limit=40000)
+    await env.start()
+    source = EventSource(env.rng)
+    rng = env.rng
+    added = not UPSET_SEED_MASK >> bit & 1
+
+    async def hold(words):
+        env.set_policy(EVENT_CHANNEL, "starved")
+        env.send_event(words)
+        await env.wait_sent()
+        await env.until(lambda: not env.sender.uncertain(EVENT_CHANNEL), 2000, "events taken")
+        await env.cycles(16)
+        ownership = int(dut.u_finder.u_ownership.copy[0].value)
+        states = [ownership >> (2 * context) & 0x3 for context in range(2)]
+        assert sorted(states) == [COMPLETE, DRAINING], f"context states {states} with the output stalled"
+        return states.index(COMPLETE)
+
+    # both contexts keep a member at the new bit of seed 1, from a seed elsewhere
+    stale = None
+    if added:
+        column_step, region_step = MASK_STEPS[bit]
+        column, region, offset = PRIMER_SEEDS[UPSET_SEED]
+        crossing = source.take()[1]
+        primer = placed(rng, crossing, PRIMER_SEEDS + ((column + column_step, region + region_step, offset),))
+        stale = primer[-1]
+
+        # enough heads behind it to fill the output credits, so the second primer waits complete
+        primer += apart(rng, 40)(crossing, 4)
+        primers = [event_words(source.take()[0], crossing, 4, primer) for _ in range(2)]
+        await hold(primers[0] + primers[1])
+        env.set_policy(EVENT_CHANNEL, "free")
+        await env.check()
+
+    # the target waits complete while the event before it drains
+    tag, crossing = source.take()
+    records = placed(rng, crossing, MASK_SEEDS + MASK_MEMBERS)
+    if raw:
+        records.insert(5, hit(5, 300, crossing, uncorrectable=True))
+    target = event_words(tag, crossing, 4, records)
+    context = await hold(source.event(build=apart(rng, 40)) + target)
+
+    key = dut.u_finder.seed_table[context][UPSET_SEED]
+    key_value = int(key.value)
+    seed_word = target[2 + UPSET_SEED]
+    place = (word_column(seed_word), record_region(word_record(seed_word)), UPSET_SEED_MASK)
+    assert (key_value >> 19 & 0xF, key_value >> 8 & 0x7FF, key_value & 0xFF) == place and even_parity(key_value), (
+        f"seed key {key_value:07x} of seed {UPSET_SEED} in context {context}, expected at {place}")
+    if added:
+        address = context * STORE_CONTEXT_SLOTS + UPSET_SEED * STORE_POSITIONS + bit
+        slot = int(dut.u_finder.u_store.memory[address].value)
+        kept = slot & ((1 << STORE_DATA_BITS) - 1) == word_column(stale) << 40 | word_record(stale)
+        assert kept and even_parity(slot), (
+            f"store word {slot:012x} at {address} is not the member left there by the earlier event")
+
+    flip(key, bit)
+    env.log.info(f"mask bit {bit} of seed {UPSET_SEED} in context {context} flipped at cycle {env.cycle}")
+    env.set_policy(EVENT_CHANNEL, "free")
+    env.send_event(source.event(size=6))
+    await settle(env)
+
+    # expected output
+    result = run_stream(env.items)
+    mask = UPSET_SEED_MASK ^ 1 << bit
+    extra = {}
+    if added:
+        record = word_record(stale)
+        extra[bit] = member_field(record_hit_map(record), record_tots(record), error=True)
+    expected = []
+    model_payload = 0
+    for event in result.events:
+        if header_tag(event.header) == tag:
+            model_payload = len(event.words) - 2
+            target_words = with_mask_upset(event, UPSET_SEED, mask, extra)
+            expected += target_words
+        else:
+            expected += event.words
+
+    problems = []
+    seen = event_with_tag(env, tag)
+    wanted, _ = split_events(target_words)
+    if outline(seen) != outline(wanted[0]):
+        problems.append(f"fields (kind, error) {outline(seen)}, expected {outline(wanted[0])}")
+    if seen.summary != target_words[1]:
+        problems.append(f"summary {seen.summary:016x}, expected {target_words[1]:016x}")
+    report = difference("event", expected, env.receiver.words[EVENT_CHANNEL])
+    if report:
+        problems.append(f"output differs from the model with mask bit {bit} of seed {UPSET_SEED} flipped: {report}")
+    assert not problems, "; ".join(problems)
+
+    registers = result.registers
+    registers.count("PARITY_ERRORS")
+    registers.count("EMPTY_FIELDS", 0 if added else 1)
+    registers.counters["PAYLOAD_WORDS"] += len(target_words) - 2 - model_payload
+    registers.sticky |= STATUS_PARITY
+    env.registers = registers
+    await env.check_registers()
+
+
+@cocotb.test()
+async def probe_mask_bit_cleared(dut):
+    await mask_upset(dut, 4, raw=True)
+
+
+@cocotb.test()
+async def probe_mask_bit_set(dut):
+    await mask_upset(dut, 2, raw=False)

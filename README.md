@@ -134,7 +134,7 @@ The cluster compressor, with the targets of its specification:
 | compression, half | 834 payload words for 1,768 record words (0.472) | `make test` |
 | service wait, 64 cycles | 34 cycles at most | `make test` |
 | lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event | `make test` |
-| coverage, 90% | lines 100%, branches 99.2%, every cover point hit | `make coverage` |
+| coverage, 90% | lines 100%, branches 99.2% (260 of 262), every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
 | mutants | 30 rows, 26 killed, 4 proved equivalent by eqy | `make mutants` |
 | three copies | 20 registers, 250 bits, 750 flip-flops, three per bit | `make synth-cluster` |
@@ -186,7 +186,8 @@ Known issues of the cluster compressor:
   its event after the summary has left, and the lost records become empty fields with their error bit clear, so only
   PARITY_ERRORS and FORMAT_ERRORS show it.
 - Unreached RTL: the emitter's arm for an announced count reached while overflow records are still open, which only an
-  upset of its counts reaches.
+  upset of its counts reaches, and the store wrapper's arm for a read of the address written in the same cycle, which
+  the finder and the emitter never issue.
 - Chain test: the hit buffer feeding the compressor runs in the default build only and records no coverage.
 - CI run time: the last clean-clone run with the compressor took 2,640 s, past the 40 minutes that CI must stay under.
   Lint and elaboration now run in parallel, and the formal and mutant runners start their longest tasks first, but no
