@@ -187,7 +187,7 @@ Known issues of the cluster compressor:
   PARITY_ERRORS and FORMAT_ERRORS show it.
 - Unreached RTL: the emitter's arm for an announced count reached while overflow records are still open, which only an
   upset of its counts reaches, and the store wrapper's arm for a read of the address written in the same cycle, which
-  the finder and the emitter never issue.
+  does not occur because a context is read only after its last write.
 - Chain test: the hit buffer feeding the compressor runs in the default build only and records no coverage.
 - CI run time: the last clean-clone run with the compressor took 2,640 s, past the 40 minutes that CI must stay under.
   Lint and elaboration now run in parallel, and the formal and mutant runners start their longest tasks first, but no
