@@ -294,7 +294,8 @@ its old text. Two rows survived
 their first test, and each now names a new case that kills it
 (``cluster_shapes::overflow_behind_context`` for M41 and
 ``cluster_errors::cut_event_frees_context`` for M50). Four were proved
-equivalent by eqy in both builds (``dv/mutants/equivalence/prove_cluster.sh``)
-and are listed in ``dv/mutants/waived.tsv`` with the reason. The other 26
-are killed. The 30 rows took about five minutes with eight jobs on a machine
-that was running other work.
+equivalent by eqy in both builds (``dv/mutants/equivalence/prove_cluster.sh``),
+again on the RTL that ships, in 127 s (M55), 140 s (M56), 182 s (M60) and
+996 s (M63), and are listed in ``dv/mutants/waived.tsv`` with the reason. The other 26
+are killed. On the RTL that ships the 30 rows took about seven minutes with
+two jobs, beside a layout.
