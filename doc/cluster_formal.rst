@@ -22,8 +22,8 @@ Results
 -------
 
 All five are unbounded proofs by k-induction. The run times were measured
-by ``make formal``, one task at a time, on the 8-core machine while other
-builds kept its load average near 30. The five tasks took 112 s in all.
+on the harnesses and RTL that ship by ``python3 dv/formal/run.py --jobs 2``
+with the five tasks, on the 8-core machine beside a layout on six cores.
 
 .. list-table::
    :header-rows: 1
@@ -42,21 +42,21 @@ builds kept its load average near 30. The five tasks took 112 s in all.
        read, and the drain ends only after all such entries were read.
      - smtbmc bitwuzla
      - proved, k-induction of length 4
-     - 67 s
+     - 52 s
    * - ``cluster_field_count``
      - Each event that the emitter takes over leaves it as its header, a
        summary that announces the event's count, and exactly that many fields,
        of which only the last carries the last flag.
      - smtbmc yices
      - proved, k-induction of length 2
-     - 9 s
+     - 7 s
    * - ``cluster_event_order``
      - Each word on the event channel of ``out_data`` has the type due next
        from the items that the packer has taken, so a header leaves only after
        the last payload word of the event before it.
      - smtbmc yices
      - proved, k-induction of length 2
-     - 12 s
+     - 9 s
    * - ``cluster_credit``
      - Neither output channel sends a word beyond the credits returned for it.
      - smtbmc boolector
@@ -68,7 +68,7 @@ builds kept its load average near 30. The five tasks took 112 s in all.
        n its announced field count.
      - smtbmc bitwuzla
      - proved, k-induction of length 2
-     - 23 s
+     - 18 s
 
 Harnesses
 ---------
