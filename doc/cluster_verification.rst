@@ -251,15 +251,13 @@ budgets and separate minimum and maximum port delays.
 size                      cells  area   WC    WC    BC    BC    DRC  unrouted result
                                  (um2)  setup hold  setup hold
 ========================= ====== ====== ===== ===== ===== ===== ==== ======== ======
-whole, contexts of 32,    34,661 6,225  403.5 71.8  706.0 35.9  0    0        pass
+whole, contexts of 32,    34,842 6,224  380.3 67.4  693.5 33.2  0    0        pass
 5 macros
 ========================= ====== ====== ===== ===== ===== ===== ==== ======== ======
 
 Cells are counted after the flow's synthesis, macros included, and slack is in
-ps on extracted parasitics. The layout took 95 minutes on six cores beside
-simulations, proofs and synthesis. It was made from the RTL before the
-emitter's overflow record and seed position were put in reset, which is the
-only change of the compressor's RTL since then.
+ps on extracted parasitics. The layout was made from the RTL that ships and
+took 65 minutes on six cores beside simulations, proofs and synthesis.
 
 Formal proofs
 -------------

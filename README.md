@@ -140,7 +140,7 @@ The cluster compressor, with the targets of its specification:
 | three copies | 20 registers, 250 bits, 750 flip-flops, three per bit | `make synth-cluster` |
 | clock, 320 MHz | 48,115 cells, setup slack +706.7 ps and hold +12.6 ps before placement | `make timing-cluster` |
 | gate level | both netlists from X, control outputs known after reset, clustered, raw and overflow traffic equal to the model | `make gate-cluster` |
-| layout, 320 MHz | whole with contexts of 32, 34,661 cells, no DRC, setup +403.5 / hold +71.8 ps at WC and +706.0 / +35.9 ps at BC | `make pnr-cluster` |
+| layout, 320 MHz | whole with contexts of 32, 34,842 cells, no DRC, setup +380.3 / hold +67.4 ps at WC and +693.5 / +33.2 ps at BC | `make pnr-cluster` |
 
 ## Known issues
 
@@ -175,9 +175,6 @@ REFUSED, and a refused record also sets its truncation bit.
 
 Known issues of the cluster compressor:
 
-- Layout RTL: the layout was made before the emitter's overflow record and seed position were put in reset for the
-  gate-level run from X. That change is the only one to the compressor's RTL since, and the layout has not been run
-  again.
 - Unprotected words in flight: the header and summary words held in a context, the word and record held in the
   parser's request, the finder's compare and write stages with their valid bits, and the entries of the emitter's
   field queue and of the packer's word queue carry no parity, so an upset there can send a wrong header or record, lose a record as an empty field, or misframe one event
