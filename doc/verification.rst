@@ -1802,24 +1802,29 @@ CI run time
 
 CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``,
 ``make mutants``, ``make test`` and ``make coverage-report`` for both blocks,
-and prints the time of each. With the cluster compressor added, a run took
-2,640 s in a clean clone on an 8-core machine with no other work, not
-counting the pip install. That is past the 40 minutes that CI must stay
-under.
+and prints the time of each. Lint and elaboration run with one job for each
+core. The proofs run in the background beside the mutants, because they end on
+one long task, and both runners start their longest tasks first. A run in a
+clean clone with an empty ``HOME`` took 1,572 s on an 8-core machine with no
+other work, within the half hour that CI aims at.
 
-========================================================= ======
-step                                                      time
-========================================================= ======
-``make formal FORMAL_JOBS=4``                             606 s
-``make mutants`` (63 rows)                                1,065 s
-``make test`` (583 tests)                                 770 s
-``make lint`` and ``make elab``                           167 s
-``make coverage-report``                                  32 s
-========================================================= ======
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
 
-After that run, ``.ci/run`` runs the lint and elaboration targets with one job
-for each core, which took 55 s for both on the same machine, and the formal
-and mutant runners start their longest tasks first. ``make formal
-FORMAL_JOBS=4`` then took 291 s alone on the same machine, with the longest
-task (``entry_scrub``) at 279 s. No whole CI run has been made since these
-changes.
+   * - step
+     - time
+   * - ``make lint`` and ``make elab``
+     - 50 s
+   * - ``make mutants`` (63 rows), with ``make formal FORMAL_JOBS=4`` beside
+     - 892 s
+   * - ``make formal FORMAL_JOBS=4``, within that time
+     - 362 s
+   * - ``make test`` (625 tests)
+     - 592 s
+   * - ``make coverage-report``
+     - 38 s
+
+The longest proof, ``entry_scrub``, took 362 s of that. Of the 63 mutants, 57
+were killed, and the other six are those of ``dv/mutants/waived.tsv`` (M19,
+waived by reasoning, and five proved equivalent). Every test passed.

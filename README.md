@@ -4,7 +4,8 @@ Koshiki-HB is a radiation-tolerant hit buffer and trigger matcher for the end-of
 readout chip. It takes 40-bit hit records from 16 pixel columns, holds up to 4,096 SECDED-protected records in four
 banks for a programmable trigger latency of up to 500 bunch crossings, and sends the records of every triggered window
 as one event on a 64-bit link that also carries register readback and upset reports on a second virtual channel. It
-runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing. This is release 1.0.
+runs on one 320 MHz clock, eight cycles per 40 MHz bunch crossing. This is release 1.1, which adds the cluster
+compressor to the hit buffer of release 1.0.
 
 ```
  column_valid/record[16] ──► ingress (16 x 4-entry FIFO, round robin) ──► admission
@@ -186,9 +187,6 @@ Known issues of the cluster compressor:
   upset of its counts reaches, and the store wrapper's arm for a read of the address written in the same cycle, which
   does not occur because a context is read only after its last write.
 - Chain test: the hit buffer feeding the compressor runs in the default build only and records no coverage.
-- CI run time: the last clean-clone run with the compressor took 2,640 s, past the 40 minutes that CI must stay under.
-  Lint and elaboration now run in parallel, and the formal and mutant runners start their longest tasks first, but no
-  whole run has been timed since.
 
 Without upsets none of these issues corrupts a delivered record or hangs the compressor. An upset in a protected
 register, buffer or store word is outvoted or flagged, and the upset tests saw no hang. An upset in a word in flight
