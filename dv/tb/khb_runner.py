@@ -163,10 +163,8 @@ def parameters(variants, cases, known, strict=False, only=None):
                 continue
             marks = []
             reason = known.get((variant, testcase)) or known.get(("*", testcase))
-            if reason and strict:
-                marks.append(pytest.mark.xfail(reason=reason, strict=True))
-            elif reason:
-                marks.append(pytest.mark.xfail(reason=reason))
+            if reason:
+                marks.append(pytest.mark.xfail(reason=reason, strict=strict))
             yield pytest.param(variant, module, testcase, id=f"{variant}-{testcase}", marks=marks)
 
 

@@ -47,6 +47,10 @@ module khb_cluster_emitter_checker
     end
   end
 
+  logic checks_off;
+
+  assign checks_off = !rst_n || !reset_seen || upset_in_flight;
+
   typedef enum logic [1:0] {
     EXPECT_HEADER  = 2'd0,
     EXPECT_SUMMARY = 2'd1,
@@ -159,7 +163,7 @@ module khb_cluster_emitter_checker
 
   // handshakes
   field_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_valid && !field_ready |=> field_valid &&
       $stable(
       {field_whole, field_last, field_length, field_data}
@@ -167,53 +171,49 @@ module khb_cluster_emitter_checker
 
   // event framing
   header_after_handover :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_valid && expected == EXPECT_HEADER |->
       field_whole && ahead_count != '0 && field_data[WORD_W-1-:WORD_TYPE_W] == WORD_HEADER);
 
   summary_marked :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_valid && expected == EXPECT_SUMMARY |->
       field_whole && field_data[WORD_W-1-:WORD_TYPE_W] == WORD_SUMMARY &&
       field_data[SUMMARY_COMPRESSED_BIT]);
 
   summary_announces_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_valid && expected == EXPECT_SUMMARY |->
       field_count == announced[ahead_read]);
 
   announced_fields :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_valid && expected == EXPECT_FIELDS |->
       !field_whole && field_last == (fields_left == 1));
 
   events_ahead_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       ahead_count < AHEAD_COUNT_W'(EVENTS_AHEAD));
 
   field_length_matches :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_valid && !field_whole |-> field_length == layout_length && beyond == '0);
 
   // context ownership
   one_context_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
-      handover_taken |-> !holding || done);
+  assert property (@(posedge clk) disable iff (checks_off) handover_taken |-> !holding || done);
 
   done_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight) done |-> holding);
+  assert property (@(posedge clk) disable iff (checks_off) done |-> holding);
 
   reads_while_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
-      (seed_read || store_read) |-> holding);
+  assert property (@(posedge clk) disable iff (checks_off) (seed_read || store_read) |-> holding);
 
   overflow_when_announced :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
-      overflow_taken |-> overflow_expected);
+  assert property (@(posedge clk) disable iff (checks_off) overflow_taken |-> overflow_expected);
 
   idle_is_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
-      idle |-> !field_valid && !holding);
+  assert property (@(posedge clk) disable iff (checks_off) idle |-> !field_valid && !holding);
 
 endmodule
 

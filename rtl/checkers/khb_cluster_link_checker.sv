@@ -60,6 +60,10 @@ module khb_cluster_link_checker
     end
   end
 
+  logic checks_off;
+
+  assign checks_off = !rst_n || !reset_seen || upset_in_flight;
+
   // Word types that the items taken by the packer must give on the link, in order. A payload
   // word is due each time the bits of an event reach 62, and the last field ends a partial word.
   typedef struct packed {
@@ -169,16 +173,14 @@ module khb_cluster_link_checker
   // every event word on the link is the one due next, so no header passes a payload word of the
   // event before it
   words_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
-      due_count <= COUNT_W'(DEPTH - 2));
+  assert property (@(posedge clk) disable iff (checks_off) due_count <= COUNT_W'(DEPTH - 2));
 
   word_due_on_link :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       sent |-> due_count != '0 && out_type == due[due_read].word_type);
 
   whole_word_between_events :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
-      item_taken && item_whole |-> !open);
+  assert property (@(posedge clk) disable iff (checks_off) item_taken && item_whole |-> !open);
 
   // Every compressed event without overflow records is on out_data within its bound of cycles
   // with ready and an event credit, from its hand-over to its last word.
@@ -233,11 +235,11 @@ module khb_cluster_link_checker
   end
 
   events_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       events_count < AHEAD_COUNT_W'(EVENTS_AHEAD) && (!event_end || events_count != '0));
 
   event_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight) late == '0);
+  assert property (@(posedge clk) disable iff (checks_off) late == '0);
 
 endmodule
 

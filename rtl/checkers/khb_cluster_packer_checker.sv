@@ -49,6 +49,10 @@ module khb_cluster_packer_checker
     end
   end
 
+  logic checks_off;
+
+  assign checks_off = !rst_n || !reset_seen || upset_in_flight;
+
   // bits and payload words of the event so far
   logic field_taken;
   logic [BITS_W-1:0] event_bits;
@@ -77,45 +81,45 @@ module khb_cluster_packer_checker
 
   // handshakes
   word_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       word_valid && !word_ready |=> word_valid && $stable(
       word_data
   ));
 
   fields_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       bypass_valid && bypass_ready |-> !field_valid);
 
   queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       queue_count <= OUTPUT_COUNT_W'(OUTPUT_DEPTH));
 
   empty_means_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight) empty |-> !word_valid);
+  assert property (@(posedge clk) disable iff (checks_off) empty |-> !word_valid);
 
   // words
   whole_passes :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       take && item_whole && !event_open |-> push_first && !push_second && first_word == item_data);
 
   payload_type :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_taken |-> (!push_first || first_word[WORD_W-1-:WORD_TYPE_W] == WORD_RECORD) &&
       (!push_second || second_type == WORD_RECORD));
 
   second_only_after_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight) push_second |-> push_first);
+  assert property (@(posedge clk) disable iff (checks_off) push_second |-> push_first);
 
   // A payload word leaves only once it is full, and the last field pads the stream up to the
   // next word boundary.
   words_follow_bits :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_taken && !item_last |->
       words_span <= (BITS_W + 2)'(bits_after) &&
       (BITS_W + 2)'(bits_after) < words_span + (BITS_W + 2)'(PAYLOAD_W));
 
   last_word_padded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || upset_in_flight)
+  assert property (@(posedge clk) disable iff (checks_off)
       field_taken && item_last |->
       words_span >= (BITS_W + 2)'(bits_after) &&
       words_span < (BITS_W + 2)'(bits_after) + (BITS_W + 2)'(PAYLOAD_W));
