@@ -47,7 +47,9 @@ The chain test places ``khb_top`` and ``khb_cluster_top`` on one clock and
 one reset with the hit buffer's output link wired to the compressor's input.
 It checks that both links start, that the compressor's output equals the model
 applied to the words that the hit buffer sent, and that every record sent to
-the hit buffer in a triggered window comes back from the unpacker.
+the hit buffer in a triggered window comes back from the unpacker. It runs in
+both builds, with ``TRIPLICATE`` set to 0 in both blocks and ``SCRUBBER`` set
+to 0 in the hit buffer for the lite build.
 
 The upset cases deposit a flip about every 200 cycles. An event must equal
 the model or carry a field or summary error bit, every event must hold its

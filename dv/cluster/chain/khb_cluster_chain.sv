@@ -1,6 +1,9 @@
 module khb_cluster_chain
   import khb_pkg::*;
-(
+#(
+    parameter bit TRIPLICATE = 1'b1,
+    parameter bit SCRUBBER   = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,7 +54,10 @@ module khb_cluster_chain
   logic out_credit_event;
   logic out_credit_service;
 
-  khb_top u_hit_buffer (
+  khb_top #(
+      .TRIPLICATE(TRIPLICATE),
+      .SCRUBBER  (SCRUBBER)
+  ) u_hit_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .ready(ready),
@@ -76,7 +82,9 @@ module khb_cluster_chain
       .pslverr(pslverr)
   );
 
-  khb_cluster_top u_compressor (
+  khb_cluster_top #(
+      .TRIPLICATE(TRIPLICATE)
+  ) u_compressor (
       .clk(clk),
       .rst_n(rst_n),
       .in_ready(ready),

@@ -186,7 +186,7 @@ Known issues of the cluster compressor:
 - Unreached RTL: the emitter's arm for an announced count reached while overflow records are still open, which only an
   upset of its counts reaches, and the store wrapper's arm for a read of the address written in the same cycle, which
   does not occur because a context is read only after its last write.
-- Chain test: the hit buffer feeding the compressor runs in the default build only and records no coverage.
+- Chain test: the hit buffer feeding the compressor records no coverage.
 
 Without upsets none of these issues corrupts a delivered record or hangs the compressor. An upset in a protected
 register, buffer or store word is outvoted or flagged, and the upset tests saw no hang. An upset in a word in flight
