@@ -421,8 +421,8 @@ as two solver processes. It prints one line per task with its status, the
 depth or induction length, the engine and the run time, and it fails unless
 every task passes. A failed, undecided or erroring task fails the target, and
 so does a task that runs past its time limit (the timeout in its file, 600
-seconds where the file gives none, and 2,400 seconds for
-``entry_ghost_bmc``). Logs and traces are written to
+seconds where the file gives none, 1,800 seconds for the three bounded entry
+tasks and 2,400 seconds for ``entry_ghost_bmc``). Logs and traces are written to
 ``build/formal``. ``make formal-elab`` only reads the proof harness at the
 proof size with Yosys.
 

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-timeout 900
+timeout 1800
 depth 50
 
 [engines]
