@@ -358,7 +358,7 @@ applied at a header. A header that arrives while the requested mode differs
 from the mode in force waits in the receiver until both contexts, the emitter
 and the packer are empty, and that header and every later one are in the new
 mode. The packer counts as empty when its word queue is empty, even while it
-holds part of a payload word, so a word left open by an upset of a last flag
+holds part of a payload word, so a word left open by a lost last flag
 does not hold the change. The next header then closes that word. The mode in force is STATUS bit 6 and a
 pending change is STATUS bit 7. Events therefore never interleave across a mode
 change.
@@ -396,7 +396,11 @@ seed key keep their failed check through later updates, so the error reaches
 the field. The emitter counts the fields that it sends against the announced
 count and pads with empty fields or stops at the count, so the output of an
 event always holds exactly the announced number of fields, whatever the input
-did and whatever an upset did to the compressor's state.
+did and whatever a single upset did to the compressor's state in the default
+build. In the lite build the announced and sent counts are single registers.
+An upset of one of them there can end an event short, or pad it with empty
+fields until the sent count wraps at 512, and only the other events of the
+stream are then sent as specified.
 
 Protection
 ----------
@@ -411,13 +415,36 @@ counts. A cycle in which any copy differs from the others counts one
 VOTE_DISAGREEMENTS. The receiver buffers, the context store and the seed keys
 carry even parity.
 
-The header and summary words held in a context, and the words and fields in
-flight between the units, carry no parity, so an upset in them is sent
-unflagged. These are the word and record held in the parser's request, the
-finder's compare and write stages with their valid bits, the entries of the
-emitter's field queue and of the packer's word queue, and the packer's partial
-payload word. The STATUS bits, the counters and the output word register are
-single registers. With ``TRIPLICATE`` set to 0 there is one copy of each and
+The framing of the output is triplicated as well. The type bits of every
+event word and the ``record_count`` of every summary are held in voted
+registers from the point where they are known up to the packer's output, and so
+are the whole, last and length bits of every field in the emitter's field
+queue. A header or summary takes its type from the request or queue item that
+carries it, and a summary takes its ``record_count`` from the announced count
+of the parser in bypass mode, or of the emitter in compressed mode. The packer
+gives every payload word that it builds the RECORD type. The type bits held in
+the parser's request word, in a context and in the emitter's summary register
+are not sent, and neither is the ``record_count`` held in the request word or
+the summary register. A single upset behind the receiver buffers, other than in
+the transmitter's output word register, therefore cannot turn a payload word
+into a header or summary, or the reverse, or change the ``record_count`` of a
+summary on its way to the output.
+
+The data bits of the header and summary words held in a context, and of the
+words and fields in flight between the units, carry no parity, so an upset in
+them is sent unflagged. These are the word and record held in the parser's
+request, the finder's compare and write stages with their valid bits, the
+emitter's summary register, the data of the emitter's field queue and of the
+packer's word queue, and the packer's partial payload word. Note that the kind
+and hit map of a field are data bits. An upset in them changes the length that
+a receiver reads for that field, so it can misread the later fields of the same
+event, but it still finds the event boundaries and reads the next event
+correctly. The ``record_count`` of a summary held in a context becomes the
+emitter's announced count at the hand-over, so an upset in it before the
+hand-over changes the summary sent and the number of fields sent alike.
+
+The STATUS bits, the counters and the output word register are single
+registers. With ``TRIPLICATE`` set to 0 there is one copy of each and
 VOTE_DISAGREEMENTS stays zero.
 
 Registers
@@ -532,6 +559,8 @@ u_finder.seed_table[context][seed]                    ``seed_t`` {parity, offset
 u_finder.u_ownership.copy[i]                          {older context, state of context 1 (2), state of context 0 (2)}, with states free (0), filling (1), complete (2) and draining (3)
 u_finder.u_counts.copy[i]                             {context 1, context 0}, each {records (7), seeds (7), raws (7)}
 u_finder.u_flags.copy[i]                              {context 1, context 0}, each {summary_seen, error, overflow}
+u_finder.header_word[context]                         header word of the context (64), without protection, whose type bits are not sent
+u_finder.summary_word[context]                        summary word of the context (64), without protection, whose type bits are not sent and whose ``record_count`` is the announced count at the hand-over
 u_parser.u_frame.copy[i]                              {state (3), announced (9), taken (9), crossing (9), window_less_one (2)}, with states idle (0), summary expected (1), records expected (2), overflow records expected (3), close to the finder due (4) and close on the overflow path due (5)
 u_parser.u_request.copy[i]                            {valid, target (2), op (2), last, overflow, close} of the parser's output request, with targets finder (0), overflow path (1) and bypass (2), and op as ``fill_op_e``
 u_parser.u_mode.copy[i]                               compressed mode in force
@@ -539,9 +568,12 @@ u_emitter.u_walk.copy[i]                              {phase (2), context, readi
 u_emitter.u_tally.copy[i]                             {announced (9), sent (9), context fields (9), records (7), seeds (7), raws (7)} of the event being sent
 u_emitter.u_stage.copy[i]                             {valid, item (3), last, error, mask bit (3)} of the field whose store read is in flight, with items head (0), member (1), raw (2), overflow (3) and empty (4)
 u_emitter.u_queue.copy[i]                             {write place (2), read place (2), count (2)} of the 3-entry field queue
-u_emitter.storage[i]                                  {whole, last, length (6), data (64)} of place i of the field queue, without protection
+u_emitter.u_frames.copy[i]                            {place 2, place 1, place 0} of the field queue, each {whole, last, length (6), word type (2), record count (9)}, with the record count zero except in a summary and the word type RECORD in a field
+u_emitter.storage[i]                                  bits 61:0 of the field, header or summary at place i of the field queue, without protection (the record count bits of a summary are not used)
 u_packer.u_control.copy[i]                            {event open, bits held in the payload word (6)}
 u_packer.u_queue.copy[i]                              {write place (2), read place (2), count (3)} of the 4-entry word queue
+u_packer.u_types.copy[i]                              {place 3, place 2, place 1, place 0} of the word queue, each {word type (2), record count (9)}, with the record count zero except in a summary
+u_packer.storage[i]                                   bits 61:0 of the word at place i of the word queue, without protection (the record count bits of a summary are not used)
 u_tx.u_event_credit.copy[i]                           event-channel output credits (4), 0 to 8
 u_tx.u_service_credit.copy[i]                         service-channel output credits (4), 0 to 8
 u_tx.u_event_run.copy[i]                              event words sent in a row with both channels eligible (3)

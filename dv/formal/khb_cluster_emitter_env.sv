@@ -77,10 +77,27 @@ module khb_cluster_emitter_env
   logic [QUEUE_DEPTH-1:0] storage_last;
   logic [QUEUE_DEPTH-1:0][WORD_W-1:0] storage_data;
 
+  summary_word_t held_summary;
+
+  // queued items and the held summary as the field bus would carry them
   for (genvar index = 0; index < QUEUE_DEPTH; index++) begin : g_storage
-    assign storage_whole[index] = u_emitter.storage[index].whole;
-    assign storage_last[index]  = u_emitter.storage[index].last;
-    assign storage_data[index]  = u_emitter.storage[index].data;
+    summary_word_t queued;
+
+    always_comb begin
+      queued = {u_emitter.frames[index].word_type, u_emitter.storage[index]};
+      if (u_emitter.frames[index].word_type == WORD_SUMMARY) begin
+        queued.record_count = u_emitter.frames[index].record_count;
+      end
+    end
+
+    assign storage_whole[index] = u_emitter.frames[index].whole;
+    assign storage_last[index]  = u_emitter.frames[index].last;
+    assign storage_data[index]  = queued;
+  end
+
+  always_comb begin
+    held_summary = {WORD_SUMMARY, u_emitter.summary_word};
+    held_summary.record_count = u_emitter.tally.announced;
   end
 
   khb_cluster_field_ghost #(
@@ -107,7 +124,7 @@ module khb_cluster_emitter_env
       .storage_whole(storage_whole),
       .storage_last(storage_last),
       .storage_data(storage_data),
-      .summary_word(u_emitter.summary_word),
+      .summary_word(held_summary),
       .fields_begun(fields_begun)
   );
 

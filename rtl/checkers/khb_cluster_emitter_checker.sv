@@ -1,7 +1,10 @@
 module khb_cluster_emitter_checker
   import khb_pkg::*;
   import khb_cluster_pkg::*;
-(
+#(
+    parameter  int OUTPUT_DEPTH   = 3,
+    localparam int OUTPUT_INDEX_W = $clog2(OUTPUT_DEPTH)
+) (
     input logic clk,
     input logic rst_n,
     input logic handover_valid,
@@ -21,6 +24,13 @@ module khb_cluster_emitter_checker
     input logic field_last,
     input logic [FIELD_LENGTH_W-1:0] field_length,
     input logic [WORD_W-1:0] field_data,
+    input logic stage_push,
+    input logic direct_push,
+    input logic header_push,
+    input logic [FIELD_COUNT_W-1:0] announced_count,
+    input logic [OUTPUT_INDEX_W-1:0] stage_place,
+    input logic [OUTPUT_INDEX_W-1:0] direct_place,
+    input logic [OUTPUT_INDEX_W-1:0] read_place,
     input logic idle
 );
 
@@ -161,6 +171,24 @@ module khb_cluster_emitter_checker
     endcase
   end
 
+  // framing of every queued item as the walk pushed it
+  logic place_whole[OUTPUT_DEPTH];
+  word_type_e place_type[OUTPUT_DEPTH];
+  logic [FIELD_COUNT_W-1:0] place_count[OUTPUT_DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (stage_push) begin
+      place_whole[stage_place] <= 1'b0;
+      place_type[stage_place]  <= WORD_RECORD;
+      place_count[stage_place] <= '0;
+    end
+    if (direct_push) begin
+      place_whole[direct_place] <= 1'b1;
+      place_type[direct_place]  <= header_push ? WORD_HEADER : WORD_SUMMARY;
+      place_count[direct_place] <= announced_count;
+    end
+  end
+
   // handshakes
   field_held :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -191,6 +219,16 @@ module khb_cluster_emitter_checker
       field_valid && expected == EXPECT_FIELDS |->
       !field_whole && field_last == (fields_left == 1));
 
+  item_type_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      field_valid |-> field_whole == place_whole[read_place] &&
+      field_data[WORD_W-1-:WORD_TYPE_W] == place_type[read_place]);
+
+  summary_count_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      field_valid && place_whole[read_place] && place_type[read_place] == WORD_SUMMARY |->
+      field_count == place_count[read_place]);
+
   events_ahead_bounded :
   assert property (@(posedge clk) disable iff (checks_off)
       ahead_count < AHEAD_COUNT_W'(EVENTS_AHEAD));
@@ -217,7 +255,9 @@ module khb_cluster_emitter_checker
 
 endmodule
 
-bind khb_cluster_emitter khb_cluster_emitter_checker u_checker (
+bind khb_cluster_emitter khb_cluster_emitter_checker #(
+    .OUTPUT_DEPTH(OUTPUT_DEPTH)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .handover_valid(context_bus.handover_valid),
@@ -237,5 +277,12 @@ bind khb_cluster_emitter khb_cluster_emitter_checker u_checker (
     .field_last(field_bus.last),
     .field_length(field_bus.length),
     .field_data(field_bus.data),
+    .stage_push(push_stage),
+    .direct_push(push_direct),
+    .header_push(walk.phase == PHASE_IDLE),
+    .announced_count(tally.announced),
+    .stage_place(queue.write_index),
+    .direct_place(direct_place),
+    .read_place(queue.read_index),
     .idle(idle)
 );

@@ -3,6 +3,7 @@ module khb_cluster_packer_checker
   import khb_cluster_pkg::*;
 #(
     parameter  int OUTPUT_DEPTH   = 4,
+    localparam int OUTPUT_INDEX_W = $clog2(OUTPUT_DEPTH),
     localparam int OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1)
 ) (
     input logic clk,
@@ -21,6 +22,8 @@ module khb_cluster_packer_checker
     input logic [WORD_W-1:0] first_word,
     input logic [WORD_TYPE_W-1:0] second_type,
     input logic [OUTPUT_COUNT_W-1:0] queue_count,
+    input logic [OUTPUT_INDEX_W-1:0] queue_write,
+    input logic [OUTPUT_INDEX_W-1:0] queue_read,
     input logic word_valid,
     input logic word_ready,
     input logic [WORD_W-1:0] word_data,
@@ -79,6 +82,37 @@ module khb_cluster_packer_checker
     end
   end
 
+  // only the count of a summary word is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FIELD_COUNT_W-1:0] record_count_of(input summary_word_t summary);
+    return summary.record_count;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // type of every queued word, built here or taken whole from the item
+  word_type_e item_type;
+  logic [FIELD_COUNT_W-1:0] item_count;
+  logic first_is_item;
+  logic [FIELD_COUNT_W-1:0] word_count;
+  word_type_e place_type[OUTPUT_DEPTH];
+  logic [FIELD_COUNT_W-1:0] place_count[OUTPUT_DEPTH];
+
+  assign item_type = word_type_e'(item_data[WORD_W-1-:WORD_TYPE_W]);
+  assign item_count = (item_type == WORD_SUMMARY) ? record_count_of(item_data) : '0;
+  assign first_is_item = item_whole && !push_second;
+  assign word_count = record_count_of(word_data);
+
+  always_ff @(posedge clk) begin
+    if (push_first) begin
+      place_type[queue_write]  <= first_is_item ? item_type : WORD_RECORD;
+      place_count[queue_write] <= first_is_item ? item_count : '0;
+    end
+    if (push_second) begin
+      place_type[queue_write+1'b1]  <= item_whole ? item_type : WORD_RECORD;
+      place_count[queue_write+1'b1] <= item_whole ? item_count : '0;
+    end
+  end
+
   // handshakes
   word_held :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -106,6 +140,15 @@ module khb_cluster_packer_checker
   assert property (@(posedge clk) disable iff (checks_off)
       field_taken |-> (!push_first || first_word[WORD_W-1-:WORD_TYPE_W] == WORD_RECORD) &&
       (!push_second || second_type == WORD_RECORD));
+
+  word_type_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      word_valid |-> word_data[WORD_W-1-:WORD_TYPE_W] == place_type[queue_read]);
+
+  summary_count_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      word_valid && place_type[queue_read] == WORD_SUMMARY |->
+      word_count == place_count[queue_read]);
 
   second_only_after_first :
   assert property (@(posedge clk) disable iff (checks_off) push_second |-> push_first);
@@ -145,6 +188,8 @@ bind khb_cluster_packer khb_cluster_packer_checker #(
     .first_word(first_word),
     .second_type(second_word[khb_pkg::WORD_W-1-:khb_pkg::WORD_TYPE_W]),
     .queue_count(queue.count),
+    .queue_write(queue.write_index),
+    .queue_read(queue.read_index),
     .word_valid(word_bus.valid),
     .word_ready(word_bus.ready),
     .word_data(word_bus.data),

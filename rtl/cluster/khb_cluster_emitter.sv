@@ -80,11 +80,22 @@ module khb_cluster_emitter
     logic [OUTPUT_COUNT_W-1:0] count;
   } queue_t;
 
+  // framing of a queued item, kept apart from its data so that it can be triplicated
   typedef struct packed {
     logic whole;
     logic last;
     logic [FIELD_LENGTH_W-1:0] length;
-    logic [WORD_W-1:0] data;
+    word_type_e word_type;
+    logic [FIELD_COUNT_W-1:0] record_count;
+  } frame_t;
+
+  typedef struct packed {
+    logic whole;
+    logic last;
+    logic [FIELD_LENGTH_W-1:0] length;
+    word_type_e word_type;
+    logic [FIELD_COUNT_W-1:0] record_count;
+    logic [PAYLOAD_W-1:0] data;
   } entry_t;
 
   function automatic logic [NEIGHBOUR_W-1:0] lowest_position(input logic [NEIGHBOURS-1:0] mask);
@@ -161,7 +172,9 @@ module khb_cluster_emitter
     entry.whole = 1'b0;
     entry.last = 1'b0;
     entry.length = FIELD_LENGTH_W'(HEAD_FIELD_W) + FIELD_LENGTH_W'(TOT_W * hit_count(hit_map));
-    entry.data = WORD_W'({hit_tots(hit_map, tot), head});
+    entry.word_type = WORD_RECORD;
+    entry.record_count = '0;
+    entry.data = PAYLOAD_W'({hit_tots(hit_map, tot), head});
     return entry;
   endfunction
 
@@ -177,9 +190,24 @@ module khb_cluster_emitter
     entry.whole = 1'b0;
     entry.last = 1'b0;
     entry.length = FIELD_LENGTH_W'(RAW_FIELD_W);
-    entry.data = WORD_W'(raw);
+    entry.word_type = WORD_RECORD;
+    entry.record_count = '0;
+    entry.data = PAYLOAD_W'(raw);
     return entry;
   endfunction
+
+  // the data of an entry goes to the single storage
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic frame_t frame_of(input entry_t entry);
+    frame_t frame;
+    frame.whole = entry.whole;
+    frame.last = entry.last;
+    frame.length = entry.length;
+    frame.word_type = entry.word_type;
+    frame.record_count = entry.record_count;
+    return frame;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [OUTPUT_INDEX_W-1:0] step(input logic [OUTPUT_INDEX_W-1:0] index);
     return (index == OUTPUT_INDEX_W'(OUTPUT_DEPTH - 1)) ? '0 : index + 1'b1;
@@ -194,20 +222,24 @@ module khb_cluster_emitter
   stage_t stage_next;
   queue_t queue;
   queue_t queue_next;
+  frame_t [OUTPUT_DEPTH-1:0] frames;
+  frame_t [OUTPUT_DEPTH-1:0] frames_next;
   logic walk_disagree;
   logic tally_disagree;
   logic stage_disagree;
   logic queue_disagree;
+  logic frames_disagree;
 
   // event and field data
-  logic [WORD_W-1:0] summary_word;
+  logic [PAYLOAD_W-1:0] summary_word;
   summary_word_t summary_formed;
   cluster_record_t stage_record;
   logic [COLUMN_W-1:0] seed_column;
   logic [REGION_W-1:0] seed_region;
-  entry_t storage[OUTPUT_DEPTH];
+  logic [PAYLOAD_W-1:0] storage[OUTPUT_DEPTH];
   entry_t stage_entry;
   entry_t direct_entry;
+  frame_t frame_out;
 
   // walk
   logic [NEIGHBOURS-1:0] remaining_now;
@@ -265,18 +297,21 @@ module khb_cluster_emitter
       summary_formed[SUMMARY_ERROR_BIT] = context_bus.descriptor.error;
     end else begin
       summary_formed = '0;
-      summary_formed.word_type = WORD_SUMMARY;
       summary_formed.tag = context_bus.descriptor.header.tag;
       summary_formed[SUMMARY_ERROR_BIT] = 1'b1;
     end
     summary_formed[SUMMARY_COMPRESSED_BIT] = 1'b1;
   end
 
+  // The queue takes a word's type from its item, so only the data bits of the summary are held.
   always_ff @(posedge clk) begin
     if (handover_take) begin
-      summary_word <= summary_formed;
+      summary_word <= PAYLOAD_W'(summary_formed);
     end
   end
+
+  logic unused_types;
+  assign unused_types = ^{summary_formed.word_type, context_bus.descriptor.header.word_type};
 
   // walk
   always_comb begin
@@ -286,6 +321,8 @@ module khb_cluster_emitter
     push_direct = 1'b0;
     direct_entry = '0;
     direct_entry.whole = 1'b1;
+    direct_entry.word_type = WORD_SUMMARY;
+    direct_entry.record_count = tally.announced;
     direct_entry.data = summary_word;
     issue = 1'b0;
     issue_last = 1'b0;
@@ -304,7 +341,9 @@ module khb_cluster_emitter
       PHASE_IDLE: begin
         if (handover_take) begin
           push_direct = 1'b1;
-          direct_entry.data = context_bus.descriptor.header;
+          direct_entry.word_type = WORD_HEADER;
+          direct_entry.record_count = '0;
+          direct_entry.data = PAYLOAD_W'(context_bus.descriptor.header);
           walk_next = '{
               phase: PHASE_SUMMARY,
               context_index: context_bus.handover_context,
@@ -510,7 +549,7 @@ module khb_cluster_emitter
         stage_entry = '0;
         stage_entry.length = FIELD_LENGTH_W'(MEMBER_FIELD_W) +
             FIELD_LENGTH_W'(TOT_W * hit_count(record.hit_map));
-        stage_entry.data = WORD_W'({hit_tots(record.hit_map, record.tot), member});
+        stage_entry.data = PAYLOAD_W'({hit_tots(record.hit_map, record.tot), member});
       end
       ITEM_RAW: begin
         stage_failed = word_failed;
@@ -536,7 +575,7 @@ module khb_cluster_emitter
       default: begin
         stage_entry = '0;
         stage_entry.length = FIELD_LENGTH_W'(EMPTY_FIELD_W);
-        stage_entry.data = WORD_W'(empty);
+        stage_entry.data = PAYLOAD_W'(empty);
       end
     endcase
     stage_entry.last = stage.last;
@@ -574,23 +613,56 @@ module khb_cluster_emitter
   // and goes first.
   assign direct_place = push_stage ? step(queue.write_index) : queue.write_index;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    frames_next = frames;
     if (push_stage) begin
-      storage[queue.write_index] <= stage_entry;
+      frames_next[queue.write_index] = frame_of(stage_entry);
     end
     if (push_direct) begin
-      storage[direct_place] <= direct_entry;
+      frames_next[direct_place] = frame_of(direct_entry);
     end
   end
 
+  khb_tmr_reg #(
+      .WIDTH($bits(frames)),
+      .TRIPLICATE(TRIPLICATE)
+  ) u_frames (
+      .clk(clk),
+      .rst_n(rst_n),
+      .next(frames_next),
+      .value(frames),
+      .disagree(frames_disagree)
+  );
+
+  always_ff @(posedge clk) begin
+    if (push_stage) begin
+      storage[queue.write_index] <= stage_entry.data;
+    end
+    if (push_direct) begin
+      storage[direct_place] <= direct_entry.data;
+    end
+  end
+
+  // voted framing over the single data
+  assign frame_out = frames[queue.read_index];
+
+  always_comb begin
+    summary_word_t word_out;
+    word_out = {frame_out.word_type, storage[queue.read_index]};
+    if (frame_out.word_type == WORD_SUMMARY) begin
+      word_out.record_count = frame_out.record_count;
+    end
+    field_bus.data = word_out;
+  end
+
   assign field_bus.valid = queue.count != '0;
-  assign field_bus.whole = storage[queue.read_index].whole;
-  assign field_bus.last = storage[queue.read_index].last;
-  assign field_bus.length = storage[queue.read_index].length;
-  assign field_bus.data = storage[queue.read_index].data;
+  assign field_bus.whole = frame_out.whole;
+  assign field_bus.last = frame_out.last;
+  assign field_bus.length = frame_out.length;
 
   assign idle = walk.phase == PHASE_IDLE && !walk.reading && !stage.valid && queue.count == '0;
-  assign vote_disagree = walk_disagree || tally_disagree || stage_disagree || queue_disagree;
+  assign vote_disagree = walk_disagree || tally_disagree || stage_disagree || queue_disagree ||
+      frames_disagree;
 
   // counter pulses
   always_ff @(posedge clk) begin

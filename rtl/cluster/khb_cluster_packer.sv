@@ -32,17 +32,38 @@ module khb_cluster_packer
     logic [OUTPUT_COUNT_W-1:0] count;
   } queue_t;
 
+  // type of a queued word, and the record count when it is a summary
+  typedef struct packed {
+    word_type_e word_type;
+    logic [FIELD_COUNT_W-1:0] record_count;
+  } framing_t;
+
+  // only the type and count of a word are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic framing_t framing_of(input logic [WORD_W-1:0] word);
+    summary_word_t summary;
+    framing_t framing;
+    summary = word;
+    framing.word_type = summary.word_type;
+    framing.record_count = (summary.word_type == WORD_SUMMARY) ? summary.record_count : '0;
+    return framing;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // protected state
   control_t control;
   control_t control_next;
   queue_t queue;
   queue_t queue_next;
+  framing_t [OUTPUT_DEPTH-1:0] types;
+  framing_t [OUTPUT_DEPTH-1:0] types_next;
   logic control_disagree;
   logic queue_disagree;
+  logic types_disagree;
 
   logic [PAYLOAD_W-1:0] payload;
   logic [PAYLOAD_W-1:0] payload_next;
-  logic [WORD_W-1:0] storage[OUTPUT_DEPTH];
+  logic [PAYLOAD_W-1:0] storage[OUTPUT_DEPTH];
 
   // item of the cycle
   logic room;
@@ -66,6 +87,8 @@ module khb_cluster_packer
   logic push_second;
   logic [WORD_W-1:0] first_word;
   logic [WORD_W-1:0] second_word;
+  logic [OUTPUT_INDEX_W-1:0] second_place;
+  framing_t framing_out;
   logic pop;
 
   // source choice
@@ -181,21 +204,55 @@ module khb_cluster_packer
       .disagree(queue_disagree)
   );
 
-  always_ff @(posedge clk) begin
+  assign second_place = queue.write_index + 1'b1;
+
+  always_comb begin
+    types_next = types;
     if (push_first) begin
-      storage[queue.write_index] <= first_word;
+      types_next[queue.write_index] = framing_of(first_word);
     end
     if (push_second) begin
-      storage[queue.write_index+1'b1] <= second_word;
+      types_next[second_place] = framing_of(second_word);
     end
   end
 
+  khb_tmr_reg #(
+      .WIDTH($bits(types)),
+      .TRIPLICATE(TRIPLICATE)
+  ) u_types (
+      .clk(clk),
+      .rst_n(rst_n),
+      .next(types_next),
+      .value(types),
+      .disagree(types_disagree)
+  );
+
+  always_ff @(posedge clk) begin
+    if (push_first) begin
+      storage[queue.write_index] <= first_word[PAYLOAD_W-1:0];
+    end
+    if (push_second) begin
+      storage[second_place] <= second_word[PAYLOAD_W-1:0];
+    end
+  end
+
+  // voted type and count over the single data
+  assign framing_out = types[queue.read_index];
+
+  always_comb begin
+    summary_word_t word_out;
+    word_out = {framing_out.word_type, storage[queue.read_index]};
+    if (framing_out.word_type == WORD_SUMMARY) begin
+      word_out.record_count = framing_out.record_count;
+    end
+    word_bus.data = word_out;
+  end
+
   assign word_bus.valid = queue.count != '0;
-  assign word_bus.data = storage[queue.read_index];
 
   // The open flag is left out because with the emitter idle only a lost last flag leaves it set,
   // and waiting on it would hold a mode change for good. The next whole word closes it.
   assign empty = queue.count == '0;
-  assign vote_disagree = control_disagree || queue_disagree;
+  assign vote_disagree = control_disagree || queue_disagree || types_disagree;
 
 endmodule

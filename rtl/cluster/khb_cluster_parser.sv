@@ -79,6 +79,7 @@ module khb_cluster_parser
   logic request_error;
   logic error_next;
   logic load;
+  summary_word_t bypass_word;
 
   // word on the bus
   word_type_e word_type;
@@ -394,9 +395,23 @@ module khb_cluster_parser
   assign overflow_bus.close = request.close;
   assign overflow_bus.record = request_record;
 
+  // A bypassed word takes its type from the voted op, and a summary its count from the voted
+  // frame, which holds it until the next summary is loaded and so while this one waits.
+  always_comb begin
+    bypass_word = request_word;
+    unique case (request.op)
+      FILL_HEADER: bypass_word.word_type = WORD_HEADER;
+      FILL_SUMMARY: begin
+        bypass_word.word_type = WORD_SUMMARY;
+        bypass_word.record_count = frame.announced;
+      end
+      default: bypass_word.word_type = WORD_RECORD;
+    endcase
+  end
+
   assign bypass_bus.valid = request.valid && request.target == TARGET_BYPASS;
   assign bypass_bus.whole = 1'b1;
-  assign bypass_bus.data = request_word;
+  assign bypass_bus.data = bypass_word;
   assign bypass_bus.length = '0;
   assign bypass_bus.last = 1'b0;
 

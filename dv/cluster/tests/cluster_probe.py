@@ -883,14 +883,14 @@ def flip(handle, bit):
 # a lost last flag ahead of a mode change
 
 FIELD_PLACES = 3
-FIELD_ENTRY_BITS = 72
-LAST_BIT = 70
+FRAME_BITS = 19
+LAST_BIT = 17
 
 
-def queued_fields(dut):
+def queued_places(dut):
     state = int(dut.u_emitter.u_queue.copy[0].value)
     read_place, count = state >> 2 & 0x3, state & 0x3
-    return [dut.u_emitter.storage[(read_place + step) % FIELD_PLACES] for step in range(count)]
+    return [(read_place + step) % FIELD_PLACES for step in range(count)]
 
 
 @cocotb.test()
@@ -902,15 +902,19 @@ async def probe_lost_last_before_mode_change(dut):
     for lose_last in (False, True):
 
         def catch_last():
-            for entry in queued_fields(dut):
-                value = int(entry.value)
-                assert len(entry.value) == FIELD_ENTRY_BITS, f"field queue entry of {len(entry.value)} bits"
-                if value >> LAST_BIT & 1:
+            frames = dut.u_emitter.u_frames.copy
+            width = len(frames[0].value)
+            assert width == FIELD_PLACES * FRAME_BITS, f"field queue framing of {width} bits"
+            for place in queued_places(dut):
+                bit = place * FRAME_BITS + LAST_BIT
+                if int(frames[0].value) >> bit & 1:
                     if lose_last:
                         # the checkers of the field and word framing stop here, as the upset is sent unflagged
                         for checker in (dut.u_emitter.u_checker, dut.u_packer.u_checker, dut.u_link_checker):
                             checker.upset_in_flight.value = 1
-                        entry.value = value & ~(1 << LAST_BIT)
+                        # the flag is voted, so it is cleared in every copy to stand for a flag lost past the vote
+                        for copy in range(len(frames)):
+                            frames[copy].value = int(frames[copy].value) & ~(1 << bit)
                         env.log.info(f"last flag of the final field cleared at cycle {env.cycle}")
                     return True
             return False
