@@ -35,7 +35,9 @@ module khb_cluster_link_checker
   localparam int INDEX_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int SPAN_W = PAYLOAD_BIT_W + 1;
-  localparam int EVENTS_AHEAD = 4;
+  // Empty events fill the emitter's and the packer's queues while service words hold the link,
+  // so four events can lie between their hand-over and their last word on the link.
+  localparam int EVENTS_AHEAD = 8;
   localparam int AHEAD_INDEX_W = $clog2(EVENTS_AHEAD);
   localparam int AHEAD_COUNT_W = $clog2(EVENTS_AHEAD + 1);
   localparam int WAIT_W = FIELD_COUNT_W + 3;
