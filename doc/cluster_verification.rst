@@ -36,6 +36,9 @@ test module                      contents
 ``cluster_targets``              the targets below
 ``cluster_upsets``               flips in every register copy, receiver buffer word, store word and seed key
 ``cluster_random``               randomized mixes on the seeds amber, birch, cedar, dogwood and elder
+``cluster_framing``              flips in one copy of the voted framing of the field and word queues, and in the type and count bits held but never sent, in both modes, with every event's framing checked
+``cluster_counts``               flips of the emitter's announced, sent and context field counts in overflow, cluster and raw fields
+``cluster_stress``               ``in_ready`` falls at a pending mode change and in overflow records, resets with both channels starved apart, empty and 256-record events under a service flood, malformed words at a hand-over and in overflow, and three storms of every knob on the seeds fir, gum and hazel
 ``cluster_probe``                cases written from the specification alone: parity failures of held words, waits in the receiver, ``in_ready`` edges and glitches, cuts while the other context drains, counters while they count, array edges that must not join, a lost last flag before a mode change
 ``dv/cluster/finder``            forwarding between back-to-back records, full clusters, array edges, full contexts, raw records, busy contexts, hand-over under back-pressure, cuts, reset, random events, one request per cycle, a header offered as a context is released, and ``header_ready`` in every cycle
 ``dv/cluster/model``             the model's cluster rule, field layouts, packing, errors, modes and registers against cases worked by hand
@@ -55,7 +58,9 @@ The upset cases deposit a flip about every 200 cycles. An event must equal
 the model or carry a field or summary error bit, every event must hold its
 announced number of fields, and the compressor must not stop. The lite build
 has one copy of each register, so its upset cases flip only memory words and
-seed keys.
+seed keys. The lite runs of ``cluster_counts`` flip the single counts and are
+expected failures, because the event then no longer holds its announced number
+of fields. Their default runs flip one copy and must equal the model.
 
 Faults found by review
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -39,7 +39,21 @@ LONG_MODULES = ["cluster_upsets", "cluster_random", "cluster_targets"]
 LONG_CASES = ["raw_flag_positions", "raw_stamp_positions", "bypass_switch", "random_credit_return", "event_sizes"]
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {}
+LITE_COUNTS = "the lite build keeps one copy of the emitter's counts, so their upset pads or cuts the event"
+KNOWN = {
+    ("lite", "counts_announced_overflow_start"): LITE_COUNTS,
+    ("lite", "counts_announced_overflow_middle"): LITE_COUNTS,
+    ("lite", "counts_announced_overflow_end"): LITE_COUNTS,
+    ("lite", "counts_announced_clusters"): LITE_COUNTS,
+    ("lite", "counts_announced_raws"): LITE_COUNTS,
+    ("lite", "counts_sent_overflow_start"): LITE_COUNTS,
+    ("lite", "counts_sent_overflow_middle"): LITE_COUNTS,
+    ("lite", "counts_sent_overflow_end"): LITE_COUNTS,
+    ("lite", "counts_sent_clusters"): LITE_COUNTS,
+    ("lite", "counts_sent_raws"): LITE_COUNTS,
+    ("lite", "counts_context_clusters"): LITE_COUNTS,
+    ("lite", "counts_context_raws"): LITE_COUNTS,
+}
 
 
 def settings(variant, testcase):

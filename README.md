@@ -62,9 +62,9 @@ event by cluster fields packed into 62-bit payloads. Its specification is `doc/c
 - Greedy clustering of the records of one event around the oldest seed whose 3 x 3 window holds them, one record per
   cycle against every seed in parallel, with two contexts so that one event is clustered while the previous is sent.
 - Head, member, raw and empty fields with an error bit each, exactly one field per announced record whatever the input
-  or an upset did, and a bypass mode switched at an event boundary.
-- Triplicated control state in the default build, parity on the receiver buffers, the context store and the seed keys,
-  and `TRIPLICATE=0` for single copies. The C header is `sw/khb_cluster_regs.h`.
+  or a single upset did, and a bypass mode switched at an event boundary.
+- Triplicated control state and output framing (word types and summary counts) in the default build, parity on the
+  receiver buffers, the context store and the seed keys, and `TRIPLICATE=0` for single copies. The C header is `sw/khb_cluster_regs.h`.
 
 ## Repository
 
@@ -176,10 +176,16 @@ REFUSED, and a refused record also sets its truncation bit.
 
 Known issues of the cluster compressor:
 
-- Unprotected words in flight: the header and summary words held in a context, the word and record held in the
-  parser's request, the finder's compare and write stages with their valid bits, and the entries of the emitter's
-  field queue and of the packer's word queue carry no parity, so an upset there can send a wrong header or record, lose a record as an empty field, or misframe one event
-  without a flag. The STATUS bits, the counters and the output word register are single registers.
+- Unprotected data in flight: the data bits of the header and summary words held in a context, of the word and
+  record in the parser's request, of the finder's compare and write stages with their valid bits, and of the entries
+  of the emitter's field queue and the packer's word queue carry no parity. An upset there can send a wrong header or
+  record, or lose a record as an empty field, without a flag. An upset of a field's kind or hit map changes its
+  length, so a receiver misreads the later fields of that event, but it still finds the next event, because word
+  types and summary counts are voted. The output word register, the STATUS bits and the counters are single
+  registers.
+- Lite build counts: the emitter's announced and sent counts are single registers, so an upset of them can end an
+  event short or pad it with empty fields until the count wraps. The lite cases of `cluster_counts` that show it are
+  expected failures.
 - Records past the 64th: an upset in the receiver buffer that turns such a record word into a header or summary cuts
   its event after the summary has left, and the lost records become empty fields with their error bit clear, so only
   PARITY_ERRORS and FORMAT_ERRORS show it.
@@ -190,4 +196,5 @@ Known issues of the cluster compressor:
 
 Without upsets none of these issues corrupts a delivered record or hangs the compressor. An upset in a protected
 register, buffer or store word is outvoted or flagged, and the upset tests saw no hang. An upset in a word in flight
-can change or misframe one event without a flag.
+can change one event without a flag. In the default build a single upset anywhere but in the output word register
+leaves the framing of the output intact.
