@@ -340,16 +340,22 @@ module khb_cluster_finder
 
   // seed table
   // A member flips the parity together with its one new mask bit, so a key that failed its
-  // check keeps failing it.
+  // check keeps failing it. The keys are reset because every compare reads the keys of seeds
+  // not yet written, which the seed count masks only after the compare, and a netlist started
+  // from X can otherwise carry such a key into a written seed.
   always_ff @(posedge clk) begin
-    for (int index = 0; index < CONTEXTS; index++) begin
-      for (int seed = 0; seed < SEEDS; seed++) begin
-        if (pick_clustered && pick_context == 1'(index) && seed_select[seed]) begin
-          if (joined) begin
-            seed_table[index][seed].mask[NEIGHBOUR_W'(position_now[seed])] <= 1'b1;
-            seed_table[index][seed].parity <= !seed_table[index][seed].parity;
-          end else begin
-            seed_table[index][seed] <= seed_key;
+    if (!rst_n) begin
+      seed_table <= '{default: '0};
+    end else begin
+      for (int index = 0; index < CONTEXTS; index++) begin
+        for (int seed = 0; seed < SEEDS; seed++) begin
+          if (pick_clustered && pick_context == 1'(index) && seed_select[seed]) begin
+            if (joined) begin
+              seed_table[index][seed].mask[NEIGHBOUR_W'(position_now[seed])] <= 1'b1;
+              seed_table[index][seed].parity <= !seed_table[index][seed].parity;
+            end else begin
+              seed_table[index][seed] <= seed_key;
+            end
           end
         end
       end
