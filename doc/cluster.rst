@@ -416,32 +416,34 @@ VOTE_DISAGREEMENTS. The receiver buffers, the context store and the seed keys
 carry even parity.
 
 The framing of the output is triplicated as well. The type bits of every
-event word and the ``record_count`` of every summary are held in voted
-registers from the point where they are known up to the packer's output, and so
-are the whole, last and length bits of every field in the emitter's field
-queue. A header or summary takes its type from the request or queue item that
-carries it, and a summary takes its ``record_count`` from the announced count
-of the parser in bypass mode, or of the emitter in compressed mode. The packer
-gives every payload word that it builds the RECORD type. The type bits held in
-the parser's request word, in a context and in the emitter's summary register
-are not sent, and neither is the ``record_count`` held in the request word or
-the summary register. A single upset behind the receiver buffers, other than in
-the transmitter's output word register, therefore cannot turn a payload word
-into a header or summary, or the reverse, or change the ``record_count`` of a
-summary on its way to the output.
+event word are held in voted registers from the unit that knows them up to the
+packer's output, and so are the whole, last and length bits of every field in
+the emitter's field queue and the ``record_count`` of every summary in the
+field and word queues. A header or summary takes its type from the request or
+queue item that carries it, never from the word held, and the packer gives
+every payload word that it builds the RECORD type. In bypass mode a summary
+takes its ``record_count`` from the parser's voted announced count. In
+compressed mode it takes the emitter's voted announced count, which is loaded
+at the hand-over from the summary word held in the context. A single upset
+behind the receiver buffers, other than in the transmitter's output word
+register, therefore cannot turn a payload word into a header or summary, or
+the reverse, and every compressed event still holds exactly the number of
+fields that its summary announces.
 
-The data bits of the header and summary words held in a context, and of the
-words and fields in flight between the units, carry no parity, so an upset in
-them is sent unflagged. These are the word and record held in the parser's
-request, the finder's compare and write stages with their valid bits, the
-emitter's summary register, the data of the emitter's field queue and of the
-packer's word queue, and the packer's partial payload word. Note that the kind
-and hit map of a field are data bits. An upset in them changes the length that
-a receiver reads for that field, so it can misread the later fields of the same
-event, but it still finds the event boundaries and reads the next event
-correctly. The ``record_count`` of a summary held in a context becomes the
-emitter's announced count at the hand-over, so an upset in it before the
-hand-over changes the summary sent and the number of fields sent alike.
+The data bits of the words and fields in flight between the units carry no
+parity, so an upset in them is sent unflagged. These are the word and record
+held in the parser's request, the header and summary words held in a context,
+the finder's compare and write stages with their valid bits, the emitter's
+summary register, overflow record register and seed position, the data of the
+emitter's field queue and of the packer's word queue, and the packer's partial
+payload word. Note that the kind and hit map of a field are data bits. An
+upset in them changes the length that a receiver reads for that field, so it
+can misread the later fields of the same event, but it still finds the event
+boundaries and reads the next event correctly. In compressed mode the
+``record_count`` of a summary passes through the parser's request word and the
+context's summary word before it becomes the announced count. An upset in
+either changes the summary sent and the number of fields sent alike, so records
+are cut or empty fields are added without a flag.
 
 The STATUS bits, the counters and the output word register are single
 registers. With ``TRIPLICATE`` set to 0 there is one copy of each and

@@ -484,10 +484,13 @@ formats. Every fix below is part of the compressor as built. Test names are
      - Pointers, ownership, emitter and packer control and the field counts
        are triplicated and voted every cycle. Buffers, the context store and
        the seed keys carry parity, and an update never re-encodes a failed
-       word. The emitter pads or cuts to the announced count.
+       word. The emitter pads or cuts to the announced count. The word
+       types and summary counts of the output are voted on their way through
+       the emitter, the packer and the bypass path.
      - ``cluster_upsets::upset_registers``, ``upset_buffers``,
-       ``upset_stores``, ``upset_seed_keys`` and ``upset_everything``, and
-       ``dv/cluster/finder::seed_upsets``.
+       ``upset_stores``, ``upset_seed_keys`` and ``upset_everything``,
+       ``cluster_framing`` (every case), the default runs of
+       ``cluster_counts``, and ``dv/cluster/finder::seed_upsets``.
    * - CR-4
      - A 64-record event followed by a 1-record event, repeated, fills both
        contexts while the emitter drains the large one, so the compressor
