@@ -409,8 +409,8 @@ In the default build every register whose value outlives one event is
 triplicated and reloads the majority of its copies in every cycle. These are
 the configuration, the ``ready`` flag, the credit counters of both links and
 the transmitter's arbitration count, the receiver pointers and counts, the
-parser's framing, request control and mode, the context ownership, counts and
-flags, and the emitter and packer control with the announced and sent field
+parser's framing, request control and mode, the context ownership, counts, flags and
+announced counts, and the emitter and packer control with the announced and sent field
 counts. A cycle in which any copy differs from the others counts one
 VOTE_DISAGREEMENTS. The receiver buffers, the context store and the seed keys
 carry even parity.
@@ -423,8 +423,9 @@ field and word queues. A header or summary takes its type from the request or
 queue item that carries it, never from the word held, and the packer gives
 every payload word that it builds the RECORD type. In bypass mode a summary
 takes its ``record_count`` from the parser's voted announced count. In
-compressed mode it takes the emitter's voted announced count, which is loaded
-at the hand-over from the summary word held in the context. A single upset
+compressed mode the parser passes that count with the summary to the finder,
+the finder keeps it in a voted count of the context, and the emitter loads it
+at the hand-over into its voted announced count. A single upset
 behind the receiver buffers, other than in the transmitter's output word
 register, therefore cannot turn a payload word into a header or summary, or
 the reverse, and every compressed event still holds exactly the number of
@@ -439,11 +440,7 @@ emitter's field queue and of the packer's word queue, and the packer's partial
 payload word. Note that the kind and hit map of a field are data bits. An
 upset in them changes the length that a receiver reads for that field, so it
 can misread the later fields of the same event, but it still finds the event
-boundaries and reads the next event correctly. In compressed mode the
-``record_count`` of a summary passes through the parser's request word and the
-context's summary word before it becomes the announced count. An upset in
-either changes the summary sent and the number of fields sent alike, so records
-are cut or empty fields are added without a flag.
+boundaries and reads the next event correctly.
 
 The STATUS bits, the counters and the output word register are single
 registers. With ``TRIPLICATE`` set to 0 there is one copy of each and
@@ -562,7 +559,8 @@ u_finder.u_ownership.copy[i]                          {older context, state of c
 u_finder.u_counts.copy[i]                             {context 1, context 0}, each {records (7), seeds (7), raws (7)}
 u_finder.u_flags.copy[i]                              {context 1, context 0}, each {summary_seen, error, overflow}
 u_finder.header_word[context]                         header word of the context (64), without protection, whose type bits are not sent
-u_finder.summary_word[context]                        summary word of the context (64), without protection, whose type bits are not sent and whose ``record_count`` is the announced count at the hand-over
+u_finder.summary_word[context]                        summary word of the context (64), without protection, whose type bits and ``record_count`` are not sent
+u_finder.u_announced.copy[i]                          {context 1, context 0}, each the ``record_count`` (9) of the context's summary, zero until the summary is taken
 u_parser.u_frame.copy[i]                              {state (3), announced (9), taken (9), crossing (9), window_less_one (2)}, with states idle (0), summary expected (1), records expected (2), overflow records expected (3), close to the finder due (4) and close on the overflow path due (5)
 u_parser.u_request.copy[i]                            {valid, target (2), op (2), last, overflow, close} of the parser's output request, with targets finder (0), overflow path (1) and bypass (2), and op as ``fill_op_e``
 u_parser.u_mode.copy[i]                               compressed mode in force

@@ -122,9 +122,12 @@ module khb_cluster_finder
   context_counts_t [CONTEXTS-1:0] counts_next;
   context_flags_t [CONTEXTS-1:0] flags;
   context_flags_t [CONTEXTS-1:0] flags_next;
+  logic [CONTEXTS-1:0][FIELD_COUNT_W-1:0] announced;
+  logic [CONTEXTS-1:0][FIELD_COUNT_W-1:0] announced_next;
   logic ownership_disagree;
   logic counts_disagree;
   logic flags_disagree;
+  logic announced_disagree;
 
   // context data
   seed_t seed_table[CONTEXTS][CONTEXT_RECORDS]  /* verilator public_flat_rw */;
@@ -443,6 +446,7 @@ module khb_cluster_finder
     offered = context_bus.handover_context;
     context_bus.descriptor.header = header_word_t'(header_word[offered]);
     context_bus.descriptor.summary = summary_word_t'(summary_word[offered]);
+    context_bus.descriptor.summary.record_count = announced[offered];
     context_bus.descriptor.summary_seen = flags[offered].summary_seen;
     context_bus.descriptor.error = flags[offered].error;
     context_bus.descriptor.overflow = flags[offered].overflow;
@@ -552,6 +556,38 @@ module khb_cluster_finder
       .disagree(flags_disagree)
   );
 
-  assign vote_disagree = ownership_disagree || counts_disagree || flags_disagree;
+  // announced counts
+  // The count of a held summary word is single, so the context keeps the voted count that came
+  // with it and hands over that one.
+  always_comb begin
+    // only the count of the summary word is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    summary_word_t summary;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    summary = fill_bus.word;
+    announced_next = announced;
+    for (int index = 0; index < CONTEXTS; index++) begin
+      if (opening && open_context == 1'(index)) begin
+        announced_next[index] = '0;
+      end else if (take && filling && fill_context == 1'(index) && fill_bus.op == FILL_SUMMARY) begin
+        announced_next[index] = summary.record_count;
+      end
+    end
+  end
+
+  khb_tmr_reg #(
+      .WIDTH($bits(announced)),
+      .TRIPLICATE(TRIPLICATE)
+  ) u_announced (
+      .clk(clk),
+      .rst_n(rst_n),
+      .next(announced_next),
+      .value(announced),
+      .disagree(announced_disagree)
+  );
+
+  assign vote_disagree = ownership_disagree || counts_disagree || flags_disagree ||
+      announced_disagree;
 
 endmodule

@@ -80,6 +80,7 @@ module khb_cluster_parser
   logic error_next;
   logic load;
   summary_word_t bypass_word;
+  summary_word_t fill_word;
 
   // word on the bus
   word_type_e word_type;
@@ -383,9 +384,17 @@ module khb_cluster_parser
     end
   end
 
+  // A summary for a context takes its count from the voted frame, as a bypassed one does below.
+  always_comb begin
+    fill_word = request_word;
+    if (request.op == FILL_SUMMARY) begin
+      fill_word.record_count = frame.announced;
+    end
+  end
+
   assign fill_bus.valid = request.valid && request.target == TARGET_FILL;
   assign fill_bus.op = request.op;
-  assign fill_bus.word = request_word;
+  assign fill_bus.word = fill_word;
   assign fill_bus.record = request_record;
   assign fill_bus.last = request.last;
   assign fill_bus.error = request_error;

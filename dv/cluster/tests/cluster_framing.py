@@ -210,8 +210,8 @@ def stop_descriptor_checks(dut):
 
 # checks
 
-# a count cut short may end an event inside a cluster, which leaves the framing intact
-def framing_problems(words, compressed, shortened=()):
+# header, summary and exactly the announced fields, event by event
+def framing_problems(words, compressed):
     events, problems = split_events(words)
     for number, event in enumerate(events):
         label = f"output event {number} (tag {event.tag})"
@@ -228,8 +228,7 @@ def framing_problems(words, compressed, shortened=()):
             continue
         unpacked = unpack_event(event)
         for problem in unpacked.problems:
-            if not (number in shortened and problem.startswith("event ends with members")):
-                problems.append(f"{label}: {problem}")
+            problems.append(f"{label}: {problem}")
         if len(unpacked.fields) != event.record_count:
             problems.append(f"{label}: {len(unpacked.fields)} fields read for a count of {event.record_count}")
     return problems
@@ -377,8 +376,8 @@ async def framing_unused_bits_bypass(dut):
     await framing_run(dut, "framing_unused_bits_bypass", False, [packer_summaries(dut)], 300, voted=False)
 
 
-# A record count flipped in a waiting context becomes the announced count, so the event leaves with the
-# flipped count in its summary and exactly that many fields. Every other event equals the model.
+# The context keeps the voted count that came with its summary, so a record count flipped in the held
+# summary word of a waiting context changes no event.
 @cocotb.test()
 async def framing_context_record_count(dut):
     env = ClusterEnv(dut, limit=200000)
@@ -430,25 +429,11 @@ async def framing_context_record_count(dut):
     if len(observed) != len(expected):
         problems.append(f"{len(observed)} events out, {len(expected)} expected")
 
-    # the event of each flip is the first one with its header that had not left at the flip
-    changed = {}
-    for sent, header, bit in flipped:
-        index = next((index for index in range(sent, len(expected)) if expected[index].header == header), None)
-        if index is None or index in changed:
-            problems.append(f"no event of header {header:016x} after output event {sent}")
-        else:
-            changed[index] = bit
+    # the count held in a context is never sent, so every event equals the model
     for index, (want, seen) in enumerate(zip(expected, observed)):
-        label = f"output event {index} (tag {want.tag})"
-        if index in changed:
-            summary = want.summary ^ 1 << (COUNT_LOW + changed[index])
-            if (seen.header, seen.summary) != (want.header, summary):
-                problems.append(f"{label}: header and summary {seen.header:016x} {seen.summary:016x}, expected "
-                                f"{want.header:016x} {summary:016x} after a flip of count bit {changed[index]}")
-        elif [seen.header, seen.summary] + seen.payload != [want.header, want.summary] + want.payload:
-            problems.append(f"{label} differs from the model with no flip in its context")
-    shortened = [index for index, bit in changed.items() if expected[index].record_count >> bit & 1]
-    problems += framing_problems(env.receiver.words[EVENT_CHANNEL], True, shortened)
+        if [seen.header, seen.summary] + seen.payload != [want.header, want.summary] + want.payload:
+            problems.append(f"output event {index} (tag {want.tag}) differs from the model")
+    problems += framing_problems(env.receiver.words[EVENT_CHANNEL], True)
     if result.service_words != env.receiver.words[SERVICE_CHANNEL]:
         problems.append("service words differ from the model")
 

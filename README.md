@@ -179,10 +179,9 @@ Known issues of the cluster compressor:
 - Unprotected data in flight: the data bits of the header and summary words held in a context, of the word and
   record in the parser's request, of the finder's compare and write stages with their valid bits, and of the entries
   of the emitter's field queue and the packer's word queue carry no parity. An upset there can send a wrong header or
-  record, or lose a record as an empty field, without a flag. An upset of the record count of a compressed summary
-  there cuts records or adds empty fields, and the event still holds the count it announces. An upset of a field's
-  kind or hit map changes its length, so a receiver misreads the later fields of that event, but it still finds the
-  next event, because word types are voted. The output word register, the STATUS bits and the counters are single
+  record, or lose a record as an empty field, without a flag. An upset of a field's kind or hit map changes its
+  length, so a receiver misreads the later fields of that event, but it still finds the next event, because word
+  types and summary counts are voted. The output word register, the STATUS bits and the counters are single
   registers.
 - Lite build counts: the emitter's announced and sent counts are single registers, so an upset of them can end an
   event short or pad it with empty fields until the count wraps. The lite cases of `cluster_counts` that show it are
