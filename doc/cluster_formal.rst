@@ -22,8 +22,8 @@ Results
 -------
 
 All five are unbounded proofs by k-induction. The run times were measured
-on the harnesses and RTL that ship by ``python3 dv/formal/run.py --jobs 2``
-with the five tasks, on the 8-core machine beside a layout on six cores.
+on the harnesses and RTL that ship by ``python3 dv/formal/run.py --jobs 1``,
+on the 8-core machine beside a layout on six cores.
 
 .. list-table::
    :header-rows: 1
@@ -42,14 +42,14 @@ with the five tasks, on the 8-core machine beside a layout on six cores.
        read, and the drain ends only after all such entries were read.
      - smtbmc bitwuzla
      - proved, k-induction of length 4
-     - 52 s
+     - 7 s
    * - ``cluster_field_count``
      - Each event that the emitter takes over leaves it as its header, a
        summary that announces the event's count, and exactly that many fields,
        of which only the last carries the last flag.
      - smtbmc yices
      - proved, k-induction of length 2
-     - 7 s
+     - 5 s
    * - ``cluster_event_order``
      - Each word on the event channel of ``out_data`` has the type due next
        from the items that the packer has taken, so a header leaves only after
@@ -68,7 +68,7 @@ with the five tasks, on the 8-core machine beside a layout on six cores.
        n its announced field count.
      - smtbmc bitwuzla
      - proved, k-induction of length 2
-     - 18 s
+     - 14 s
 
 Harnesses
 ---------
@@ -229,7 +229,11 @@ that run failed on the property itself at the step given. These runs were
 made before the harnesses shared their environment modules. On the shared
 modules, the faults of ``cluster_field_count`` and ``cluster_event_bound``
 were run again, and both proofs failed in their induction step, and from reset
-on the same property at the same step, with the induction facts left out.
+on the same property at the same step, with the induction facts left out. Once
+the finder kept the announced count of each context in a voted register, which
+``cluster_record_once`` now reads in place of the held summary word, the fault
+of that task was run again, and the proof failed in its induction step on the
+count of listed records.
 
 .. list-table::
    :header-rows: 1

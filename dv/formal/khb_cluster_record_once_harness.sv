@@ -252,11 +252,9 @@ module khb_cluster_record_once_harness
   logic [CONTEXTS-1:0][RECORD_COUNT_W+3:0] listed;
   logic occupied;
   logic [1:0] followed_state;
-  summary_word_t finder_summary[CONTEXTS];
+  logic [CONTEXTS-1:0][FIELD_COUNT_W-1:0] finder_announced;
 
-  for (genvar index = 0; index < CONTEXTS; index++) begin : g_summary
-    assign finder_summary[index] = u_finder.summary_word[index];
-  end
+  assign finder_announced = u_finder.announced;
 
   always_comb begin
     for (int index = 0; index < CONTEXTS; index++) begin
@@ -291,7 +289,7 @@ module khb_cluster_record_once_harness
           assert (u_finder.counts[index].records <= RECORD_COUNT_W'(CONTEXT_RECORDS));
           assert (u_finder.flags[index].summary_seen ?
               FIELD_COUNT_W'(u_finder.counts[index].records) <=
-              finder_summary[index].record_count :
+              finder_announced[index] :
               u_finder.counts[index].records == '0);
         end
       end
@@ -325,7 +323,7 @@ module khb_cluster_record_once_harness
                 u_finder.ownership.state[1] == CONTEXT_FILLING));
       if (event_open) begin
         assert (summary_seen == u_finder.flags[fill_context].summary_seen);
-        assert (!summary_seen || announced == finder_summary[fill_context].record_count);
+        assert (!summary_seen || announced == finder_announced[fill_context]);
         assert (summary_seen || taken == '0);
         assert (taken == filled);
       end
@@ -382,7 +380,7 @@ module khb_cluster_record_once_harness
         assert (u_emitter.tally.seeds == u_finder.counts[walk_context].seeds);
         assert (u_emitter.tally.raws == u_finder.counts[walk_context].raws);
         assert (u_emitter.tally.announced == (u_finder.flags[walk_context].summary_seen ?
-            finder_summary[walk_context].record_count : '0));
+            finder_announced[walk_context] : '0));
         assert (u_emitter.walk.seed_next <= u_emitter.tally.seeds);
         assert (u_emitter.walk.raw_next <= u_emitter.tally.raws);
         assert ((u_emitter.walk.seed_next == '0) ? u_emitter.walk.seed_current == '0 :
