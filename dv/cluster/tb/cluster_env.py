@@ -26,6 +26,7 @@ from khb_cluster_model import (  # noqa: E402
 
 CLOCK_PERIOD_PS = 3200
 APB_LIMIT = 32
+BUFFER_WORDS = 8
 
 
 @dataclass
@@ -400,20 +401,34 @@ class ClusterEnv:
         return result
 
     async def check_registers(self):
-        expected = self.registers
         seen = await self.read_registers()
-        expected.started = self.status_started
-        wrong = []
-        for name, value in seen.items():
-            if name == "STATUS":
-                want = expected.status()
-            elif name == "CONTROL":
-                want = expected.control
-            elif name == "VOTE_DISAGREEMENTS":
-                want = 0
-            else:
-                want = expected.counters[name]
-            if value != want:
-                wrong.append(f"{name} {value if value is None else hex(value)} expected {want:#x}")
+        wrong = register_differences(self.registers, seen, self.status_started)
         assert not wrong, "registers differ from the model: " + ", ".join(wrong)
 
+
+# registers read against the model, with the disagreements that deposited flips must have caused
+def register_differences(expected, seen, started, votes=0):
+    expected.started = started
+    wrong = []
+    for name, value in seen.items():
+        if name == "STATUS":
+            want = expected.status()
+        elif name == "CONTROL":
+            want = expected.control
+        elif name == "VOTE_DISAGREEMENTS":
+            want = votes
+        else:
+            want = expected.counters[name]
+        if value != want:
+            wrong.append(f"{name} {value if value is None else hex(value)} expected {want:#x}")
+    return wrong
+
+
+# words waiting in a receiver buffer, oldest first, read at the places of its state register
+def held_words(dut, channel):
+    kind = "event" if channel == EVENT_CHANNEL else "service"
+    state = int(getattr(dut.u_rx, f"u_{kind}_state").copy[0].value)
+    read_place = state >> 8 & 0x7
+    count = state >> 4 & 0xF
+    buffer = getattr(dut.u_rx, f"{kind}_buffer")
+    return [buffer[(read_place + step) % BUFFER_WORDS] for step in range(count)]

@@ -1,6 +1,6 @@
 import cocotb
 
-from cluster_env import ClusterEnv, triplicated
+from cluster_env import ClusterEnv, register_differences, triplicated
 from cluster_stimulus import EventSource, clustered_hits, hit, random_hit
 from cluster_unpack import split_events, unpack_event
 from khb_cluster_model import (
@@ -234,22 +234,6 @@ def framing_problems(words, compressed):
     return problems
 
 
-def register_problems(expected, seen, votes):
-    wrong = []
-    for name, value in seen.items():
-        if name == "STATUS":
-            want = expected.status()
-        elif name == "CONTROL":
-            want = expected.control
-        elif name == "VOTE_DISAGREEMENTS":
-            want = votes
-        else:
-            want = expected.counters[name]
-        if value != want:
-            wrong.append(f"{name} {value} expected {want}")
-    return wrong
-
-
 def first_difference(env, flips):
     expected = run_stream(env.items).event_words
     seen = env.receiver.words[EVENT_CHANNEL]
@@ -334,8 +318,7 @@ async def framing_run(dut, name, compressed, sites, flips, voted, held_words=Fal
 
     expected = env.registers or run_stream(env.items).registers
     seen = await env.read_registers()
-    expected.started = env.status_started
-    problems += register_problems(expected, seen, len(made) if voted else 0)
+    problems += register_differences(expected, seen, env.status_started, len(made) if voted else 0)
 
     for site in usable:
         if not counts[site.name]:

@@ -1,6 +1,6 @@
 import cocotb
 
-from cluster_env import ClusterEnv
+from cluster_env import ClusterEnv, held_words
 from cluster_link import LinkError
 from cluster_scoreboard import difference, record_problems
 from cluster_stimulus import EventSource, clustered_hits, event_stream, event_words, hit, random_hit, service_stream
@@ -114,15 +114,6 @@ async def settle(env, quiet=48, limit=30000):
         return popped and env.cycle - max(env.last_output, start) >= quiet and env.receiver.settled()
 
     await env.until(quiet_now, limit, "output settled")
-
-
-def held_words(dut, channel):
-    kind = "event" if channel == EVENT_CHANNEL else "service"
-    state = int(getattr(dut.u_rx, f"u_{kind}_state").copy[0].value)
-    read_place = state >> 8 & 0x7
-    count = state >> 4 & 0xF
-    buffer = getattr(dut.u_rx, f"{kind}_buffer")
-    return [buffer[(read_place + step) % BUFFER_WORDS] for step in range(count)]
 
 
 # the model gets the held word as the receiver will read it

@@ -3,7 +3,7 @@ import zlib
 
 import cocotb
 
-from cluster_env import ClusterEnv
+from cluster_env import ClusterEnv, held_words, register_differences
 from cluster_link import LinkError
 from cluster_stimulus import EventSource, clustered_hits, event_stream, event_words, hit, random_hit, service_stream
 from khb_cluster_model import (
@@ -125,15 +125,6 @@ async def settle(env, quiet=40, limit=30000):
     await env.until(quiet_now, limit, "input popped and output settled")
 
 
-def held_words(dut, channel):
-    kind = "event" if channel == EVENT_CHANNEL else "service"
-    state = int(getattr(dut.u_rx, f"u_{kind}_state").copy[0].value)
-    read_place = state >> 8 & 0x7
-    count = state >> 4 & 0xF
-    buffer = getattr(dut.u_rx, f"{kind}_buffer")
-    return [buffer[(read_place + step) % BUFFER_WORDS] for step in range(count)]
-
-
 # the model gets the held word as the receiver will read it. The first held word is left alone because
 # its pop may already be under way, and a word held twice because the model could not tell the two apart.
 def flip_held(env, channel, choose, bit=PARITY_BIT):
@@ -156,23 +147,6 @@ def flip_held(env, channel, choose, bit=PARITY_BIT):
         item.parity_error = True
         return word
     return None
-
-
-def register_differences(expected, seen, started):
-    expected.started = started
-    wrong = []
-    for name, value in seen.items():
-        if name == "STATUS":
-            want = expected.status()
-        elif name == "CONTROL":
-            want = expected.control
-        elif name == "VOTE_DISAGREEMENTS":
-            want = 0
-        else:
-            want = expected.counters[name]
-        if value != want:
-            wrong.append(f"{name} {value if value is None else hex(value)} expected {want:#x}")
-    return wrong
 
 
 # A word dropped at a fall and a malformed word taken and dropped by the format checks leave the same
