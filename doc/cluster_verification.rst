@@ -97,10 +97,36 @@ the fix.
        PARITY_ERRORS.
      - Each failed check counts.
      - ``cluster_probe::probe_head_double_parity``
+   * - The type bits of a header or summary and the record count of a
+       summary passed through single registers in the context, the emitter's
+       field queue, the packer's word queue and the parser's bypass path, so
+       one upset could turn a payload word into a header or change the count
+       that a receiver reads.
+     - Word types and summary counts are voted on their way to the output
+       and taken from the item or the voted counts, never from the word held.
+     - ``cluster_framing::framing_context_type_bits``
+   * - In compressed mode the record count of a summary reached the emitter
+       through the parser's request word and the context's summary word, both
+       single.
+     - The parser passes the voted count with the summary, and the context
+       keeps it in a voted register.
+     - ``cluster_framing::framing_context_record_count``
+   * - The default netlist, started from X, sent a head field with an unknown
+       error bit, because the window compare reads the keys of seeds not yet
+       written and the netlist carried one such X into a written key.
+     - The seed keys are reset.
+     - ``make gate-cluster`` (``traffic_from_x``)
 
 The case with the lost last flag sets ``upset_in_flight`` in the emitter,
 packer and link checkers, which turns off every assertion of those checkers
-until the next reset, because such an upset is sent unflagged by design.
+until the next reset, because such an upset is sent unflagged by design. The
+cases that flip a word held in a context set it in the finder and record
+checkers, and the lite runs of ``cluster_counts`` set it in all five.
+
+The combined stress cases also found a checker fault. The link checker
+followed at most three events between hand-over and their last word, but empty
+events can fill the emitter's and the packer's queues while service words hold
+the link, so four can be in flight. It now follows eight.
 
 Targets
 ~~~~~~~
@@ -191,31 +217,31 @@ ideal clock and no wires. The context store maps to ten
 unit            cells      flip-flops cells     flip-flops
                 (default)  (default)  (lite)    (lite)
 =============== ========== ========== ========= =========
-u_finder        33,854     4,256      33,785    4,150
-u_rx            5,571      1,133      5,725     1,077
-u_emitter       3,166      639        2,772     449
-u_packer        2,966      360        2,852     332
-u_regs          1,368      202        1,358     198
-u_parser        808        197        562       115
-u_tx            379        99         328       77
+u_finder        34,678     4,292      34,276    4,150
+u_rx            5,571      1,133      5,704     1,077
+u_emitter       3,615      781        2,927     477
+u_packer        3,655      484        3,090     368
+u_regs          1,374      202        1,361     198
+u_parser        837        197        585       115
+u_tx            380        99         328       77
 top level       3          0          3         0
-total           48,115     6,886      47,385    6,398
+total           50,113     7,188      48,274    6,462
 =============== ========== ========== ========= =========
 
 Most of the finder's cells are the multiplexers that write and read its 64
 seed keys of two contexts and the parallel window compare.
 
-The three-copy check finds the 20 ``khb_tmr_reg`` instances with 250 bits
-and 750 flip-flops in the default build, three per bit, and one per bit in the
-lite build. A single copy that drives a port is named after the port in the
+The three-copy check finds the 23 ``khb_tmr_reg`` instances with 369 bits
+and 1,107 flip-flops in the default build, three per bit, and one per bit in
+the lite build. A single copy that drives a port is named after the port in the
 netlist, so the check follows those names, and it fails when one flip-flop
 stands for several copy bits.
 
-The worst setup slack is +706.7 ps, on a path into ``prdata``, whose output
-budget the SDC sets. Register to register the
-worst setup slack is +1,091.6 ps, into a counter of the registers, and the
-finder's compare and pick have +1,921.4 ps. The worst hold slack is +12.6 ps,
-into the ``ready`` register.
+The worst setup slack is +664.7 ps, on a path from ``paddr`` to ``pslverr``,
+whose input and output budgets the SDC sets. Register to register the worst
+setup slack is +1,262.7 ps, into a counter of the registers, and the finder's
+compare and pick have +1,786.7 ps. The worst hold slack is +12.6 ps, into the
+``ready`` register.
 
 Gate level
 ----------
@@ -233,21 +259,24 @@ with the model. The netlists of the RTL that ships gave these results.
 ======== ================== ====== ====
 netlist  case               result time
 ======== ================== ====== ====
-default  ``reset_from_x``   pass   6 s
-default  ``traffic_from_x`` pass   10 s
+default  ``reset_from_x``   pass   7 s
+default  ``traffic_from_x`` pass   12 s
 lite     ``reset_from_x``   pass   6 s
-lite     ``traffic_from_x`` pass   11 s
+lite     ``traffic_from_x`` pass   9 s
 ======== ================== ====== ====
 
 The lite netlist first sent a payload word with an unknown bit. The emitter's
 overflow record register was not reset, and the merged field multiplexers of
 that netlist carried its X into raw fields read from the store. The register
-and the seed position next to it are now reset.
+and the seed position next to it are now reset. Later the default netlist sent
+a head field with an unknown error bit, because the window compare reads the
+keys of seeds not yet written, and that netlist carried one such X into the
+parity of a written key. The seed keys are now reset as well.
 
 Layout
 ------
 
-The compressor has 48,115 cells at full size, past the 40,000 cells of one
+The compressor has 50,113 cells at full size, past the 40,000 cells of one
 layout, so ``make pnr-cluster`` lays it out whole with contexts of 32 records
 (``KHB_CLUSTER_LAYOUT_SIZE``, which only the layout configuration sets). The
 seed table halves, and the context store maps to five macros. The layout uses

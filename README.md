@@ -102,7 +102,7 @@ out of CI, and so does `make formal-entry`, which would add about ten minutes to
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). Port budgets give the neighbouring register one third of
-the period. The compressor has 48,115 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
+the period. The compressor has 50,113 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
 instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the layout configuration). `doc/verification.rst` and
 `doc/cluster_verification.rst` give the detail of every result below.
 
@@ -138,8 +138,8 @@ The cluster compressor, with the targets of its specification:
 | coverage, 90% | lines 100%, branches 99.2% (260 of 262), every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
 | mutants | 30 rows, 26 killed, 4 proved equivalent by eqy | `make mutants` |
-| three copies | 20 registers, 250 bits, 750 flip-flops, three per bit | `make synth-cluster` |
-| clock, 320 MHz | 48,115 cells, setup slack +706.7 ps and hold +12.6 ps before placement | `make timing-cluster` |
+| three copies | 23 registers, 369 bits, 1,107 flip-flops, three per bit | `make synth-cluster` |
+| clock, 320 MHz | 50,113 cells, setup slack +664.7 ps and hold +12.6 ps before placement | `make timing-cluster` |
 | gate level | both netlists from X, control outputs known after reset, clustered, raw and overflow traffic equal to the model | `make gate-cluster` |
 | layout, 320 MHz | whole with contexts of 32, 34,842 cells, no DRC, setup +380.3 / hold +67.4 ps at WC and +693.5 / +33.2 ps at BC | `make pnr-cluster` |
 
