@@ -287,13 +287,13 @@ budgets and separate minimum and maximum port delays.
 size                      cells  area   WC    WC    BC    BC    DRC  unrouted result
                                  (um2)  setup hold  setup hold
 ========================= ====== ====== ===== ===== ===== ===== ==== ======== ======
-whole, contexts of 32,    34,842 6,224  380.3 67.4  693.5 33.2  0    0        pass
+whole, contexts of 32,    37,199 6,536  408.0 63.2  706.6 34.4  0    0        pass
 5 macros
 ========================= ====== ====== ===== ===== ===== ===== ==== ======== ======
 
 Cells are counted after the flow's synthesis, macros included, and slack is in
 ps on extracted parasitics. The layout was made from the RTL that ships and
-took 65 minutes on six cores beside simulations, proofs and synthesis.
+took 62 minutes on six cores beside a CI run and an equivalence proof.
 
 Formal proofs
 -------------

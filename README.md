@@ -134,14 +134,14 @@ The cluster compressor, with the targets of its specification:
 | latency, 8 cycles | header 6 to 7 cycles after the last announced record | `make test` |
 | compression, half | 834 payload words for 1,768 record words (0.472) | `make test` |
 | service wait, 64 cycles | 34 cycles at most | `make test` |
-| lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event | `make test` |
+| lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event, and no flip of a held word type or summary count reaching the output | `make test` |
 | coverage, 90% | lines 100%, branches 99.2% (260 of 262), every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
 | mutants | 30 rows, 26 killed, 4 proved equivalent by eqy | `make mutants` |
 | three copies | 23 registers, 369 bits, 1,107 flip-flops, three per bit | `make synth-cluster` |
 | clock, 320 MHz | 50,113 cells, setup slack +664.7 ps and hold +12.6 ps before placement | `make timing-cluster` |
 | gate level | both netlists from X, control outputs known after reset, clustered, raw and overflow traffic equal to the model | `make gate-cluster` |
-| layout, 320 MHz | whole with contexts of 32, 34,842 cells, no DRC, setup +380.3 / hold +67.4 ps at WC and +693.5 / +33.2 ps at BC | `make pnr-cluster` |
+| layout, 320 MHz | whole with contexts of 32, 37,199 cells, no DRC, setup +408.0 / hold +63.2 ps at WC and +706.6 / +34.4 ps at BC | `make pnr-cluster` |
 
 ## Known issues
 
