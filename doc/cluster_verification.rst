@@ -194,14 +194,14 @@ resets      ``reset_mid_traffic``, ``after_reset_apb``, ``after_reset_output_cre
 at the head of the receiver's event buffer, which waits there for a context or
 for the emitter.
 
-``python3 -m pytest -n 4 --dist loadfile dv/cluster`` with ``KHB_COVERAGE=1``
-and ``dv/coverage/report.py --block cluster`` on its data, the compressor's
-part of ``make coverage``, reached all 803 lines, 260 of 262 branches and
-every cover point. The two branches left are the emitter's arm for an
-announced count reached while overflow records are still open, which only an
-upset of its counts reaches, and the arm of ``khb_ram_1r1w`` for a read of the
-address written in the same cycle, which does not occur because a context is
-read only after its last write.
+The compressor's part of ``make coverage-report`` in the CI run given under
+CI run time in ``doc/verification.rst`` reached all 874 lines, 285 of 286
+branches and every cover point. The branch left is the arm of
+``khb_ram_1r1w`` for a read of the address written in the same cycle, which
+does not occur because a context is read only after its last write. The
+emitter's arm for an announced count reached while overflow records are still
+open is reached only by the lite runs of ``cluster_counts``, which upset the
+single copy of the emitter's counts.
 
 Synthesis and timing
 --------------------

@@ -295,8 +295,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make test`` and ``make coverage-report``
-in the CI run given under CI run time, over 366 tests, none of which failed
-or is marked as an expected failure.
+in a CI run of release 1.0, over 366 tests, none of which failed or was marked
+as an expected failure.
 Every cover point of the test plan and every cover property of the bound
 checkers was hit. The 36 excluded lines are the constant functions that
 build the SECDED matrices and the check width (``khb_pkg``,
@@ -530,8 +530,7 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
 The run times were measured with ``make formal FORMAL_JOBS=2``, two tasks at a
 time, on an 8-core machine that was running a layout at the same time. The
 whole target took 741 s then. With the entry ghost tasks (see Entry ghost),
-which the table leaves out, it took 770 s in the CI run given under CI run
-time.
+which the table leaves out, it took 770 s in a CI run of release 1.0.
 
 Pointer copies
 ~~~~~~~~~~~~~~
@@ -1035,8 +1034,8 @@ covers is not reached within its depth.
 Reset and the relink sweep take steps 0 to 16. The first four covers fall inside
 the depth of ``entry_ghost_bmc``. The reuse of a spliced entry does not,
 because it needs every one of the 16 entries popped once, at most one pop
-every two cycles. The times below come from ``make formal`` in the CI run
-given under CI run time, and from ``make formal-entry`` for
+every two cycles. The times below come from ``make formal`` in a CI run of
+release 1.0, and from ``make formal-entry`` for
 ``entry_ghost_bmc``.
 
 .. list-table::
@@ -1804,9 +1803,11 @@ CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``,
 ``make mutants``, ``make test`` and ``make coverage-report`` for both blocks,
 and prints the time of each. Lint and elaboration run with one job for each
 core. The proofs run in the background beside the mutants, because they end on
-one long task, and both runners start their longest tasks first. A run in a
-clean clone with an empty ``HOME`` took 1,572 s on an 8-core machine with no
-other work, within the half hour that CI aims at.
+a few long single-threaded tasks, and both runners start their longest tasks
+first. The mutants run at a lower priority, so that the solvers keep their
+cores. The last run in a clean clone with an empty ``HOME`` was made while a
+layout used six of the eight cores for its first hour, so its total is no
+measure of CI on its own. The mutants, behind the layout, took most of it.
 
 .. list-table::
    :header-rows: 1
@@ -1815,16 +1816,21 @@ other work, within the half hour that CI aims at.
    * - step
      - time
    * - ``make lint`` and ``make elab``
-     - 50 s
+     - 26 s
    * - ``make mutants`` (63 rows), with ``make formal FORMAL_JOBS=4`` beside
-     - 892 s
+     - 3,280 s
    * - ``make formal FORMAL_JOBS=4``, within that time
-     - 362 s
-   * - ``make test`` (625 tests)
-     - 592 s
+     - 269 s
+   * - ``make test`` (690 tests), after the layout had ended
+     - 736 s
    * - ``make coverage-report``
      - 38 s
+   * - in all
+     - 4,080 s
 
-The longest proof, ``entry_scrub``, took 362 s of that. Of the 63 mutants, 57
+The longest proof, ``entry_scrub``, took 261 s of that. Of the 63 mutants, 57
 were killed, and the other six are those of ``dv/mutants/waived.tsv`` (M19,
-waived by reasoning, and five proved equivalent). Every test passed.
+waived by reasoning, and five proved equivalent). Of the 690 tests, 678
+passed and 12 are the expected failures that the README lists. The previous
+run in a clean clone, on an idle 8-core machine with 625 tests, took 1,572 s,
+of which the mutants took 892 s.

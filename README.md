@@ -135,7 +135,7 @@ The cluster compressor, with the targets of its specification:
 | compression, half | 834 payload words for 1,768 record words (0.472) | `make test` |
 | service wait, 64 cycles | 34 cycles at most | `make test` |
 | lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event, and no flip of a held word type or summary count reaching the output | `make test` |
-| coverage, 90% | lines 100%, branches 99.2% (260 of 262), every cover point hit | `make coverage` |
+| coverage, 90% | lines 100% (874), branches 99.7% (285 of 286), every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
 | mutants | 30 rows, 26 killed, 4 proved equivalent by eqy | `make mutants` |
 | three copies | 23 registers, 369 bits, 1,107 flip-flops, three per bit | `make synth-cluster` |
@@ -189,9 +189,8 @@ Known issues of the cluster compressor:
 - Records past the 64th: an upset in the receiver buffer that turns such a record word into a header or summary cuts
   its event after the summary has left, and the lost records become empty fields with their error bit clear, so only
   PARITY_ERRORS and FORMAT_ERRORS show it.
-- Unreached RTL: the emitter's arm for an announced count reached while overflow records are still open, which only an
-  upset of its counts reaches, and the store wrapper's arm for a read of the address written in the same cycle, which
-  does not occur because a context is read only after its last write.
+- Unreached RTL: the store wrapper's arm for a read of the address written in the same cycle, which does not occur
+  because a context is read only after its last write.
 - Chain test: the hit buffer feeding the compressor records no coverage.
 
 Without upsets none of these issues corrupts a delivered record or hangs the compressor. An upset in a protected
