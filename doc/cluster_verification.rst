@@ -328,8 +328,12 @@ its old text. Two rows survived
 their first test, and each now names a new case that kills it
 (``cluster_shapes::overflow_behind_context`` for M41 and
 ``cluster_errors::cut_event_frees_context`` for M50). Four were proved
-equivalent by eqy in both builds (``dv/mutants/equivalence/prove_cluster.sh``),
-again on the RTL that ships, in 127 s (M55), 140 s (M56), 182 s (M60) and
-996 s (M63), and are listed in ``dv/mutants/waived.tsv`` with the reason. The other 26
-are killed. On the RTL that ships the 30 rows took about seven minutes with
-two jobs, beside a layout.
+equivalent by eqy in both builds (``dv/mutants/equivalence/prove_cluster.sh``)
+and are listed in ``dv/mutants/waived.tsv`` with the reason. M55 (receiver)
+took 127 s on the RTL that ships. M56 and M60 were proved again after the
+emitter's field queue took the voted framing, in 130 s and 209 s with both
+builds, beside a layout. M63 was proved in 996 s on the finder before its seed
+keys were reset and its announced counts were voted. Its rerun on the finder
+that ships splits into 2,662 partitions and had not finished when these
+figures were written. The other 26 are killed. In the last CI run every row
+of both blocks was killed except the six of ``dv/mutants/waived.tsv``.

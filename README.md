@@ -137,7 +137,7 @@ The cluster compressor, with the targets of its specification:
 | lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event, and no flip of a held word type or summary count reaching the output | `make test` |
 | coverage, 90% | lines 100% (874), branches 99.7% (285 of 286), every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
-| mutants | 30 rows, 26 killed, 4 proved equivalent by eqy | `make mutants` |
+| mutants | 30 rows, 26 killed, 3 proved equivalent by eqy, M63 proved so before the finder's last two changes | `make mutants` |
 | three copies | 23 registers, 369 bits, 1,107 flip-flops, three per bit | `make synth-cluster` |
 | clock, 320 MHz | 50,113 cells, setup slack +664.7 ps and hold +12.6 ps before placement | `make timing-cluster` |
 | gate level | both netlists from X, control outputs known after reset, clustered, raw and overflow traffic equal to the model | `make gate-cluster` |
