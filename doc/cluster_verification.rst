@@ -131,8 +131,8 @@ the link, so four can be in flight. It now follows eight.
 Targets
 ~~~~~~~
 
-The figures were measured by ``make test`` (``cluster_targets``) and agree in
-both builds.
+The figures were measured by ``make test`` (``cluster_targets``) in the last
+CI run and agree in both builds, except the service wait.
 
 .. list-table::
    :header-rows: 1
@@ -154,7 +154,7 @@ both builds.
      - 834 payload words for 1,768 record words (0.472), 108 events
      - half
    * - service wait
-     - at most 34 cycles
+     - at most 40 cycles (41 in the lite build)
      - 64 cycles
 
 The compression workload is generated on a fixed seed. Cluster sizes of 1 to

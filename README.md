@@ -133,7 +133,7 @@ The cluster compressor, with the targets of its specification:
 | throughput of a mix, 0.5 | 0.524 input words per cycle for 64 and 1 records alternating | `make test` |
 | latency, 8 cycles | header 6 to 7 cycles after the last announced record | `make test` |
 | compression, half | 834 payload words for 1,768 record words (0.472) | `make test` |
-| service wait, 64 cycles | 34 cycles at most | `make test` |
+| service wait, 64 cycles | 40 cycles at most (41 in the lite build) | `make test` |
 | lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event, and no flip of a held word type or summary count reaching the output | `make test` |
 | coverage, 90% | lines 100% (874), branches 99.7% (285 of 286), every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
@@ -192,6 +192,8 @@ Known issues of the cluster compressor:
 - Unreached RTL: the store wrapper's arm for a read of the address written in the same cycle, which does not occur
   because a context is read only after its last write.
 - Chain test: the hit buffer feeding the compressor records no coverage.
+- Mutant M63: its eqy proof ran on the finder before the seed keys were reset and the announced counts voted, and
+  its rerun on the finder that ships did not finish in time. Neither change touches the loop it mutates.
 
 Without upsets none of these issues corrupts a delivered record or hangs the compressor. An upset in a protected
 register, buffer or store word is outvoted or flagged, and the upset tests saw no hang. An upset in a word in flight
