@@ -243,6 +243,15 @@ setup slack is +1,262.7 ps, into a counter of the registers, and the finder's
 compare and pick have +1,786.7 ps. The worst hold slack is +12.6 ps, into the
 ``ready`` register.
 
+After these runs, the emitter and the packer took their output words from one
+package function (``framed_word``) in place of two copies of the same lines.
+A synthesis of the default build with that change gave the same cells and
+flip-flops for both units, 3,615 and 781 for the emitter and 3,655 and 484 for
+the packer, and the gate-level cases of the default netlist passed. The finder,
+which that change does not touch, came out at 35,332 cells in that run, so the
+finder's count varies from one synthesis to the next by about 2%. Timing and
+the layout were not run again.
+
 Gate level
 ----------
 

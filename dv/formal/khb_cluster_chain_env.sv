@@ -101,16 +101,9 @@ module khb_cluster_chain_env
   logic [WORD_QUEUE_DEPTH-1:0][WORD_W-1:0] word_data;
 
   for (genvar index = 0; index < WORD_QUEUE_DEPTH; index++) begin : g_words
-    summary_word_t queued;
-
-    always_comb begin
-      queued = {u_packer.types[index].word_type, u_packer.storage[index]};
-      if (u_packer.types[index].word_type == WORD_SUMMARY) begin
-        queued.record_count = u_packer.types[index].record_count;
-      end
-    end
-
-    assign word_data[index] = queued;
+    assign word_data[index] = framed_word(
+        u_packer.types[index].word_type, u_packer.types[index].record_count, u_packer.storage[index]
+    );
   end
 
   khb_cluster_word_ghost #(

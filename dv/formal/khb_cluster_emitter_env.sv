@@ -77,28 +77,22 @@ module khb_cluster_emitter_env
   logic [QUEUE_DEPTH-1:0] storage_last;
   logic [QUEUE_DEPTH-1:0][WORD_W-1:0] storage_data;
 
-  summary_word_t held_summary;
+  logic [WORD_W-1:0] held_summary;
 
   // queued items and the held summary as the field bus would carry them
   for (genvar index = 0; index < QUEUE_DEPTH; index++) begin : g_storage
-    summary_word_t queued;
-
-    always_comb begin
-      queued = {u_emitter.frames[index].word_type, u_emitter.storage[index]};
-      if (u_emitter.frames[index].word_type == WORD_SUMMARY) begin
-        queued.record_count = u_emitter.frames[index].record_count;
-      end
-    end
-
     assign storage_whole[index] = u_emitter.frames[index].whole;
-    assign storage_last[index]  = u_emitter.frames[index].last;
-    assign storage_data[index]  = queued;
+    assign storage_last[index] = u_emitter.frames[index].last;
+    assign storage_data[index] = framed_word(
+        u_emitter.frames[index].word_type,
+        u_emitter.frames[index].record_count,
+        u_emitter.storage[index]
+    );
   end
 
-  always_comb begin
-    held_summary = {WORD_SUMMARY, u_emitter.summary_word};
-    held_summary.record_count = u_emitter.tally.announced;
-  end
+  assign held_summary = framed_word(
+      WORD_SUMMARY, u_emitter.tally.announced, u_emitter.summary_word
+  );
 
   khb_cluster_field_ghost #(
       .ROLE(ROLE)

@@ -646,14 +646,9 @@ module khb_cluster_emitter
   // voted framing over the single data
   assign frame_out = frames[queue.read_index];
 
-  always_comb begin
-    summary_word_t word_out;
-    word_out = {frame_out.word_type, storage[queue.read_index]};
-    if (frame_out.word_type == WORD_SUMMARY) begin
-      word_out.record_count = frame_out.record_count;
-    end
-    field_bus.data = word_out;
-  end
+  assign field_bus.data = framed_word(
+      frame_out.word_type, frame_out.record_count, storage[queue.read_index]
+  );
 
   assign field_bus.valid = queue.count != '0;
   assign field_bus.whole = frame_out.whole;

@@ -239,14 +239,9 @@ module khb_cluster_packer
   // voted type and count over the single data
   assign framing_out = types[queue.read_index];
 
-  always_comb begin
-    summary_word_t word_out;
-    word_out = {framing_out.word_type, storage[queue.read_index]};
-    if (framing_out.word_type == WORD_SUMMARY) begin
-      word_out.record_count = framing_out.record_count;
-    end
-    word_bus.data = word_out;
-  end
+  assign word_bus.data = framed_word(
+      framing_out.word_type, framing_out.record_count, storage[queue.read_index]
+  );
 
   assign word_bus.valid = queue.count != '0;
 

@@ -179,4 +179,16 @@ package khb_cluster_pkg;
         STORE_ADDRESS_W'(raw);
   endfunction
 
+  // word of the output queues from its voted type and count and its single data bits
+  function automatic logic [WORD_W-1:0] framed_word(input word_type_e word_type,
+                                                    input logic [FIELD_COUNT_W-1:0] record_count,
+                                                    input logic [PAYLOAD_W-1:0] data);
+    summary_word_t word;
+    word = {word_type, data};
+    if (word_type == WORD_SUMMARY) begin
+      word.record_count = record_count;
+    end
+    return word;
+  endfunction
+
 endpackage
