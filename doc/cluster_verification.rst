@@ -195,7 +195,7 @@ at the head of the receiver's event buffer, which waits there for a context or
 for the emitter.
 
 The compressor's part of ``make coverage-report`` in the CI run given under
-CI run time in ``doc/verification.rst`` reached all 874 lines, 285 of 286
+CI run time in ``doc/verification.rst`` reached all 868 lines, 283 of 284
 branches and every cover point. The branch left is the arm of
 ``khb_ram_1r1w`` for a read of the address written in the same cycle, which
 does not occur because a context is read only after its last write. The

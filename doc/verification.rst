@@ -1805,9 +1805,8 @@ and prints the time of each. Lint and elaboration run with one job for each
 core. The proofs run in the background beside the mutants, because they end on
 a few long single-threaded tasks, and both runners start their longest tasks
 first. The mutants run at a lower priority, so that the solvers keep their
-cores. The last run in a clean clone with an empty ``HOME`` was made while a
-layout used six of the eight cores for its first hour, so its total is no
-measure of CI on its own. The mutants, behind the layout, took most of it.
+cores. The last run in a clean clone with an empty ``HOME``, on an 8-core
+machine with no other work, took 1,512 s, within the half hour that CI aims at.
 
 .. list-table::
    :header-rows: 1
@@ -1816,21 +1815,19 @@ measure of CI on its own. The mutants, behind the layout, took most of it.
    * - step
      - time
    * - ``make lint`` and ``make elab``
-     - 26 s
+     - 25 s
    * - ``make mutants`` (63 rows), with ``make formal FORMAL_JOBS=4`` beside
-     - 3,280 s
+     - 803 s
    * - ``make formal FORMAL_JOBS=4``, within that time
-     - 269 s
-   * - ``make test`` (690 tests), after the layout had ended
-     - 736 s
+     - 343 s
+   * - ``make test`` (690 tests)
+     - 647 s
    * - ``make coverage-report``
-     - 38 s
+     - 37 s
    * - in all
-     - 4,080 s
+     - 1,512 s
 
-The longest proof, ``entry_scrub``, took 261 s of that. Of the 63 mutants, 57
+The longest proof, ``entry_scrub``, took 343 s of that. Of the 63 mutants, 57
 were killed, and the other six are those of ``dv/mutants/waived.tsv`` (M19,
 waived by reasoning, and five proved equivalent). Of the 690 tests, 678
-passed and 12 are the expected failures that the README lists. The previous
-run in a clean clone, on an idle 8-core machine with 625 tests, took 1,572 s,
-of which the mutants took 892 s.
+passed and 12 are the expected failures that the README lists.

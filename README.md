@@ -135,7 +135,7 @@ The cluster compressor, with the targets of its specification:
 | compression, half | 834 payload words for 1,768 record words (0.472) | `make test` |
 | service wait, 64 cycles | 40 cycles at most (41 in the lite build) | `make test` |
 | lossless and upsets | every event equal to the model and every record recovered, flips in every register copy, buffer, store word and seed key flagged where they change an event, and no flip of a held word type or summary count reaching the output | `make test` |
-| coverage, 90% | lines 100% (874), branches 99.7% (285 of 286), every cover point hit | `make coverage` |
+| coverage, 90% | lines 100% (868), branches 99.6% (283 of 284), every cover point hit | `make coverage` |
 | formal | records once, field count, event order, output credits and a send bound proved by k-induction at contexts of 4 | `make formal` |
 | mutants | 30 rows, 26 killed, 3 proved equivalent by eqy, M63 proved so before the finder's last two changes | `make mutants` |
 | three copies | 23 registers, 369 bits, 1,107 flip-flops, three per bit | `make synth-cluster` |
