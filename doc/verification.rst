@@ -1829,5 +1829,6 @@ machine with no other work, took 1,512 s, within the half hour that CI aims at.
 
 The longest proof, ``entry_scrub``, took 343 s of that. Of the 63 mutants, 57
 were killed, and the other six are those of ``dv/mutants/waived.tsv`` (M19,
-waived by reasoning, and five proved equivalent). Of the 690 tests, 678
-passed and 12 are the expected failures that the README lists.
+waived by reasoning, and five proved equivalent by eqy, M63 on the finder
+before its last two changes). Of the 690 tests, 678 passed and 12 are the
+expected failures that the README lists.
