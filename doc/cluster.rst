@@ -126,9 +126,12 @@ The output link follows the hit buffer's output link rules. Each channel has
 a credit counter from 0 to 8, zero after reset. A credit returned while
 ``ready`` is low is ignored. A credit returned while the counter holds 8 is
 dropped, counted in CREDIT_ERRORS and sets STATUS bit 2, unless a word of that
-channel is sent in the same cycle, when the return is kept. A word uses one
-credit, and no word is sent on a channel whose counter is zero. A channel is
-eligible when ``ready`` is high and it has a word and a credit. When both are
+channel is chosen in the same cycle, with the word on ``out_data`` in the next
+cycle. Then the return is kept. A word uses one credit, and no word is sent on
+a channel whose counter is zero. A channel is eligible in a cycle when
+``ready`` is high and it has a word and a credit. The choice is made in the
+cycle before the word is on ``out_data``, with the eligibility of that cycle,
+and a credit returned in cycle n counts from cycle n+1. When both are
 eligible the event channel goes first, except that the service word is sent
 when both channels were eligible in each of the previous seven cycles and the
 event channel won all of them. At most one word is sent per cycle, and words of
@@ -353,10 +356,12 @@ parity check is sent unchanged. Each is counted in PARITY_ERRORS.
 Mode change
 ~~~~~~~~~~~
 
-CONTROL bit 0 selects compressed (1) or bypass (0) mode. A new value is
-applied at a header. A header that arrives while the requested mode differs
-from the mode in force waits in the receiver until both contexts, the emitter
-and the packer are empty, and that header and every later one are in the new
+CONTROL bit 0 selects compressed (1) or bypass (0) mode. The parser applies a
+new value when it reaches a header. A header that reaches the parser while the
+requested mode differs from the mode in force waits in the receiver until both
+contexts, the emitter and the packer are empty, and is then sent in the new
+mode. A header that is still in the receiver when the CONTROL write completes
+is in either mode, and every header that arrives after the write is in the new
 mode. The packer counts as empty when its word queue is empty, even while it
 holds part of a payload word, so a word left open by a lost last flag
 does not hold the change. The next header then closes that word. The mode in force is STATUS bit 6 and a
@@ -499,21 +504,22 @@ too.
 Requests that meet
 ------------------
 
-============================================== ================================================================
-requests                                       outcome
-============================================== ================================================================
-hand-over and filling of the next event        the next event fills the other context while the first is sent
-header with both contexts held                 the header waits in the receiver until a context is free
-overflow records and emission of their context the overflow records wait until the context's last field, then follow it
-service and event words for the link           event first, service at least one word in eight
-credit return and word on one channel          both counted, so a return at a count of 8 is kept when a word of that channel is sent in the same cycle
-word and fall of ``in_ready`` in one cycle     the word is dropped without a count
-CONTROL write and a header in one cycle        the header is in either mode, and the order is free
-cut of a waiting event past 64 records         the summary error bit may be set or clear, and the order is free
-fall of ``in_ready`` while a word waits        the waiting word is dropped without a count, so a waiting header opens no event and a waiting overflow record becomes an empty field with its error bit clear
-counter written while counting                 free, the counter holds zero or the amount of that cycle
-W1C write and a new error in one cycle         the bit stays set
-============================================== ================================================================
+================================================== ================================================================
+requests                                           outcome
+================================================== ================================================================
+hand-over and filling of the next event            the next event fills the other context while the first is sent
+header with both contexts held                     the header waits in the receiver until a context is free
+overflow records and emission of their context     the overflow records wait until the context's last field, then follow it
+service and event words for the link               event first, service at least one word in eight
+credit return and word on one channel              both counted, so a return at a count of 8 is kept when a word of that channel is chosen in the same cycle, the word on ``out_data`` in the next cycle
+word and fall of ``in_ready`` in one cycle         the word is dropped without a count
+CONTROL write and a header in one cycle            the header is in either mode, and the order is free
+CONTROL write while a header waits in the receiver the header is in either mode
+cut of a waiting event past 64 records             the summary error bit may be set or clear, and the order is free
+fall of ``in_ready`` while a word waits            the waiting word is dropped without a count, so a waiting header opens no event and a waiting overflow record becomes an empty field with its error bit clear
+counter written while counting                     free, the counter holds zero or the amount of that cycle
+W1C write and a new error in one cycle             the bit stays set
+================================================== ================================================================
 
 Targets
 -------
@@ -524,7 +530,7 @@ The figures are measured at the ports by ``make test``.
 target          figure
 =============== ====================================================================================
 throughput      with the output link free, one input word per cycle for a steady stream of events of equal size from 1 to 64 records, and at least one input word every two cycles for any mix of 1 to 64 records
-latency         the header of an event is on ``out_data`` within 8 cycles after its last announced record (or its summary, for an event of no records) is on ``in_data``, when the output link has credit and no earlier event is being sent
+latency         the header of an event is on ``out_data`` within 8 cycles after its last announced record (or its summary, for an event of no records) is on ``in_data``, when the event was sent into an empty receiver without waiting for a credit, the output link has credit and no earlier event is being sent
 compression     on the workload below, the payload words of the output are at most half the record words of the input
 service         a service word is on ``out_data`` at most 64 cycles after it is on ``in_data``, with the event channel saturated
 lossless        every record of a well-formed event is recovered exactly from its fields, except the ToT values of pixels without a hit
