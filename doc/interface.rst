@@ -243,8 +243,8 @@ uncorrectable is never spliced and does not count.
 In every admission phase the ingress offers the head record of the first
 non-empty column after the column taken last, in round-robin order, and it
 chooses again in every cycle, so a waiting record can be passed by a column
-that became non-empty in between. Admission takes the offered record when one
-of these holds:
+that became non-empty in between. A record sent in cycle t can be offered from
+cycle t+1. Admission takes the offered record when one of these holds:
 
 #. The record is late.
 #. Its decision will refuse it whatever its entry, judged from the counts of
@@ -449,6 +449,9 @@ release of a crossing is due when all of the following hold:
   splice of the previous release has been accepted by its bank,
 * any copy of the crossing for an event is complete.
 
+The cycle in which a copy completes is not specified, but it is before the
+summary of the event that covers the crossing is on ``out_data``.
+
 Release owns the index in the settle phase and is served first in every cycle
 that its owner leaves unused. A due release therefore starts in the first cycle
 that is a settle phase, an admission phase in which no record for an open
@@ -476,18 +479,21 @@ A trigger is one cycle with ``trigger_valid`` high and its tag on
 * the trigger queue holds fewer than 32 triggers,
 * no trigger has been accepted yet for the crossing at the trigger pointer.
 
-Otherwise it is lost, counted in TRIGGERS_LOST, and the next summary word that
-is formed carries the lost-trigger flag. An accepted trigger is counted in
-TRIGGERS_ACCEPTED.
+Otherwise it is lost and counted in TRIGGERS_LOST. A trigger lost in cycle n
+sets the lost-trigger flag of the first summary formed in cycle n or later. A
+summary is formed when it enters the 4-word queue ahead of the output, at
+least two cycles before it is on ``out_data``. An accepted trigger is counted
+in TRIGGERS_ACCEPTED.
 
 The trigger refers to the crossing T at the trigger pointer in the cycle in
 which ``trigger_valid`` is high, and its window covers the crossings T to
 T+W−1, with W the window in force in that cycle. The later crossings of a window
 are still open when the trigger arrives and close as the trigger pointer
 reaches them. A trigger keeps its queue entry until the last word of its event
-has been handed to the output, and the entry is free again at most four cycles
-after that word is on ``out_data``. A trigger that meets the freeing of the
-32nd entry within that interval may be accepted or lost.
+has been handed to the output, one cycle before it is on ``out_data``, and the
+entry is free again at most four cycles after that word is on ``out_data``. A
+trigger that meets the freeing of the 32nd entry within that interval may be
+accepted or lost.
 
 Output link
 -----------
@@ -502,14 +508,17 @@ receiver's 8-word buffer.
   and counts no error.
 * A credit returned while the counter holds 8 is dropped, counted in
   CREDIT_ERRORS, and STATUS bit 2 is set, unless a word of that channel is
-  sent in the same cycle. Then the return is kept.
+  chosen in the same cycle, with the word on ``out_data`` in the next cycle.
+  Then the return is kept.
 * A word uses one credit. No word is sent on a channel whose counter is zero.
   The words seen on a channel up to any cycle never outnumber the credits
   returned for it before that cycle.
 * A channel is eligible in a cycle when ``ready`` is high and the channel has
-  a word and a credit. When both are eligible the event channel goes first,
-  except that the service word is sent when both channels were eligible in
-  each of the previous seven cycles and the event channel won all of them.
+  a word and a credit. The choice is made in the cycle before the word is on
+  ``out_data``, with the eligibility of that cycle, and a credit returned in
+  cycle n counts from cycle n+1. When both are eligible the event channel goes
+  first, except that the service word is sent when both channels were eligible
+  in each of the previous seven cycles and the event channel won all of them.
   The service channel therefore gets at least one word in every eight.
 
 At most one word is sent per cycle. Words of one channel are never reordered,
@@ -621,14 +630,17 @@ its crossing.
 A slot must be free again before the write pointer returns to it. A copy that
 is not complete when write − crossing ≥ 508 (mod 512) ends there. The columns
 of its uncopied records get their truncation bits. A copy counts as started
-once the reader's read of the slot has been granted, and a crossing whose copy
-never started is marked lost, with no records, all 16 truncation bits and the
-crossing_lost flag in the summary, and counted in CROSSINGS_LOST. Records that
-a cut copy never reached are not counted in RUN_CAP_DROPS. The crossing is then
-released. This happens only when the output has stalled the event
-buffer. A crossing whose event summary leaves before the write pointer reaches
-its deadline was copied completely. Every accepted trigger still produces one
-event.
+once the reader's read of the slot has been granted. The reader reads the slot
+of a covered crossing from the settle phase after the crossing closes, as soon
+as the walk of the copy ahead of it has begun, whether or not the event buffer
+has room, so a crossing is lost only when its slot read is not granted before
+the deadline. It is then marked lost, with no records, all 16 truncation bits
+and the crossing_lost flag in the summary, and counted in CROSSINGS_LOST.
+Records that a cut copy never reached are not counted in RUN_CAP_DROPS. The
+crossing is then released. This happens only when the output has stalled the
+event buffer. A crossing whose event summary leaves before the write pointer
+reaches its deadline was copied completely. Every accepted trigger still
+produces one event.
 
 Service words
 ~~~~~~~~~~~~~
@@ -651,8 +663,8 @@ that address and the register value in the cycle the write completed (for a
 counter, the value before any count of that cycle). The replies wait in a
 4-entry queue that is served ahead of reports. A READBACK write that finds the
 queue full holds ``pready`` low until there is room. A READBACK write whose
-data has any of bits 31:12 set, or names an unaligned or unmapped address,
-completes with PSLVERR and queues nothing.
+data has any of bits 31:12 set, or names an unmapped address, completes with
+PSLVERR and queues nothing.
 
 A write to REPORT starts a report pass of one REPORT word for every upset
 counter, in the order POINTER_DISAGREEMENTS, CORRECTED[0..11],
@@ -668,7 +680,10 @@ Registers
 The registers are 32 bits wide at 12-bit byte addresses. Counters are 16 bits,
 saturate at 65,535, read as zero-extended 32-bit values and are cleared by any
 write. A read of an unmapped address, a write to a read-only register and a
-write of an out-of-range value complete with PSLVERR and change nothing.
+write of an out-of-range value complete with PSLVERR and change nothing. A
+range applies to the whole 32-bit word, so a write to a register with a range
+is out of range when it sets a bit outside the register's field. An address
+whose bits 1:0 are not zero is unmapped.
 
 ========= ====================== ====== =========== ==========================================
 address   name                   access reset       contents
@@ -744,7 +759,7 @@ settle phase                       5
 output credits                     8 per channel
 service share                      at least 1 word in 8
 readback queue                     4 replies
-first event word                   within 48 cycles after the trigger pointer reaches the window's last crossing
+first event word                   within 48 cycles after the trigger pointer reaches the window's last crossing, or after the previous event's last word is on ``out_data`` if that is later
 readback reply                     within 64 cycles with the event channel saturated
 ================================== ==========================================
 
@@ -865,7 +880,7 @@ scrub and any other request on one port           the other request is served an
 second fault in a bank waiting for its rebuild    the bank is rebuilt once, after the crossing noted at the first fault is released
 fault in a bank during its relink sweep           no effect, because the sweep rewrites every word
 both channels want the link                       event first, service at least one word in eight
-credit return and word on one channel             both counted, so a return at a count of 8 is kept when a word of that channel is sent in the same cycle
+credit return and word on one channel             both counted, so a return at a count of 8 is kept when a word of that channel is chosen in the same cycle, the word on ``out_data`` in the next cycle
 quota change while the pool is full               in force from the next boundary. Entries above a lowered quota are kept, and the column is refused until its usage falls below the quota. A raised quota still meets the pool and threshold test.
 readback with the reply queue full                ``pready`` stays low until a reply leaves. The value is taken in the cycle the write completes.
 APB write in phase 7                              in force one crossing later than a write in phases 0 to 6
