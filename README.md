@@ -145,6 +145,8 @@ The cluster compressor, with the targets of its specification:
 
 ## Known issues
 
+- Command decoder: the triplicated command decoder with configuration scrubbing, a second block usable on its own
+  like the cluster compressor, is not built yet.
 - Entry invariant: the ghost owner of every bank entry is checked only to 30 cycles from reset (`make formal-entry`),
   because no run of its induction step decided within 18 minutes with any solver tried. The bank's shape and held link
   words are proved unbounded, the reuse of a spliced entry is only covered, and the path from admission to release is
