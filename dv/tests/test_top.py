@@ -31,6 +31,7 @@ CASES = [
     ("top_reset", "reset_mid_traffic"),
     ("top_reset", "ports_at_ready_rise"),
     ("top_reset", "every_port_after_reset"),
+    ("top_reset", "reset_after_take"),
     ("top_load", "trigger_bursts"),
     ("top_load", "all_columns_saturated"),
     ("top_load", "credits_withheld"),

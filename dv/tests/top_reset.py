@@ -210,3 +210,53 @@ async def every_port_after_reset(dut):
                                            f"credit")
     bench.check(latency == EVERY_PORT_LATENCY, f"LATENCY reads {latency} after the write in the first cycle")
     await env.finish()
+
+
+TAKE_LATENCY = 10
+TAKE_COLUMN = 6
+TAKE_RECORDS = 3
+
+
+# a one-cycle reset the given number of cycles after the next take, which must be of a record for an open crossing
+def reset_after_next_take(bench, admission, delay):
+    taken = []
+
+    def hook():
+        if not taken and not bench.in_reset and int(admission.take.value):
+            taken.append((bench.cycle, int(admission.offered_open.value)))
+        if taken and bench.cycle == taken[0][0] + delay - 1:
+            bench.cycle_hooks.remove(hook)
+            bench.reset(1)
+
+    bench.cycle_hooks.append(hook)
+    return taken
+
+
+@cocotb.test()
+async def reset_after_take(dut):
+    env = await started(dut, "reset_after_take", 40000, latency=TAKE_LATENCY)
+    bench = env.bench
+    for delay in range(1, 6):
+        taken = reset_after_next_take(bench, dut.u_admission, delay)
+        env.columns.send(TAKE_COLUMN, random_payload(env.random))
+        await bench.wait_until(lambda: bench.in_reset, 4 * PHASES, f"reset {delay} cycles after the take")
+        take_cycle, open_crossing = taken[0]
+        bench.check(open_crossing == 1, f"record taken in cycle {take_cycle} for a closed crossing")
+        bench.check(bench.cycle == take_cycle + delay + 1, f"reset in cycle {bench.cycle - 1}, take in {take_cycle}")
+        await bench.wait_until(lambda: not bench.in_reset, 4, "reset released")
+        await env.configure(latency=TAKE_LATENCY, settle=False)
+        await bench.wait_ready()
+
+        # records of one crossing sent once ready is high again come out in its event
+        await bench.wait_crossings(1)
+        target = env.crossings_since_reset(bench.cycle)
+        for _ in range(TAKE_RECORDS):
+            env.columns.send(TAKE_COLUMN, random_payload(env.random), stamp=target)
+        await bench.wait_until(env.columns.idle, 8 * PHASES, "records taken")
+        tag = await trigger_crossing(env, target, phase=2)
+        await env.drain(4000)
+        delivered = [len(event.records) for event in env.events.events if event.tag == tag]
+        report(env, f"take in cycle {take_cycle}, reset in cycle {take_cycle + delay}, then event {tag} with "
+                    f"{delivered} records")
+        bench.check(delivered == [TAKE_RECORDS], f"event {tag} with {delivered} records, {TAKE_RECORDS} sent")
+    await env.finish()

@@ -68,6 +68,14 @@ module khb_admission_checker
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
 
+  // A check that looks back n cycles waits until rst_n has been high for n cycles, because the
+  // stages still show the state from before the reset during a reset cycle.
+  logic [2:0] running;
+
+  always_ff @(posedge clk) begin
+    running <= {running[1:0], rst_n};
+  end
+
   // Usage cannot be checked once both words of a usage counter were lost. An upset of one word
   // is covered by its twin, and the shared count is recounted, so every check stays in force.
   logic state_lost;
@@ -165,7 +173,7 @@ module khb_admission_checker
       int'(audit_shared) == shared_sum);
 
   shared_exact_after_recount :
-  assert property (@(posedge clk) disable iff (!rst_n || state_uncorrectable) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !running[0] || state_uncorrectable) $past(
       recount_last
   ) |-> int'(audit_shared) == shared_sum);
 
@@ -208,7 +216,7 @@ module khb_admission_checker
   end
 
   reserve_finds_an_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || state_lost)
+  assert property (@(posedge clk) disable iff (!rst_n || !(&running[1:0]) || state_lost)
       decide_open && placeable_decide && &bank_in_service && &in_service_before &&
       &in_service_take && !slot_bad &&
       count_ok && usage[decide_column] < active_config.quota[decide_column] &&
@@ -218,7 +226,7 @@ module khb_admission_checker
   // QUOTA or THRESHOLD change or a bank back in service between its counts and its decision
   // may admit it.
   refusal_prediction_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || state_lost)
+  assert property (@(posedge clk) disable iff (!rst_n || !(&running) || state_lost)
       decide_open && !placeable_decide && active_config.quota == $past(
       active_config.quota, 3
   ) && active_config.threshold == $past(
@@ -293,12 +301,12 @@ module khb_admission_checker
   assert property (@(posedge clk) disable iff (!rst_n) index_read_request |-> index_read_grant);
 
   index_write_three_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) index_write_request |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !(&running)) index_write_request |-> $past(
       index_read_grant, 3
   ));
 
   appended_only_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n) append_valid != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !(&running)) append_valid != '0 |-> $past(
       take && open_now, 3
   ));
 
@@ -307,10 +315,11 @@ module khb_admission_checker
 
   // audit take in the cycle of the index write and the append
   take_published_at_write :
-  assert property (@(posedge clk) disable iff (!rst_n) audit_take == $past(admit));
+  assert property (@(posedge clk) disable iff (!rst_n || !running[0]) audit_take == $past(admit));
 
   take_names_its_record :
-  assert property (@(posedge clk) disable iff (!rst_n) audit_take |-> audit_take_column == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !running[0])
+      audit_take |-> audit_take_column == $past(
       decide_column
   ) && audit_take_bank == $past(
       decide_bank
@@ -324,7 +333,8 @@ module khb_admission_checker
         bank_in_service[bank] |-> audit_prefetch_count[bank] >= reserved[bank]);
 
     append_holds_reservation :
-    assert property (@(posedge clk) disable iff (!rst_n) append_valid[bank] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !(&running))
+        append_valid[bank] |-> $past(
         take && reservation_valid && reservation_bank == BANK_W'(bank), 3
     ));
 

@@ -46,6 +46,14 @@ module khb_audit_checker
     end
   end
 
+  // A check that looks back a cycle waits for a cycle with rst_n high, because the walker and
+  // the counts still show the state from before the reset during a reset cycle.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    running <= rst_n;
+  end
+
   // own view of the pass
   logic [POSITION_W-1:0] walked;
   logic in_order;
@@ -97,7 +105,8 @@ module khb_audit_checker
       return_valid && return_group == '0 |-> release_clear && !release_lost);
 
   reload_from_trusted_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reload_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
+      reload_valid |-> $past(
       scanning && trusted
   ));
 
@@ -122,7 +131,7 @@ module khb_audit_checker
   end
 
   shared_exact_after_reload :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running) $past(
       reload_valid
   ) |-> int'(shared) == shared_sum);
 
@@ -171,7 +180,7 @@ module khb_audit_checker
         total == USAGE_W'(BANK_DEPTH));
 
     mismatch_in_service :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
         bank_mismatch[bank] |-> !$past(
         bank_quarantined[bank]
     ) && !$past(
@@ -179,7 +188,8 @@ module khb_audit_checker
     ));
 
     mismatch_only_when_unaccounted :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || undetected_upsets)
+    assert property (@(posedge clk)
+        disable iff (!rst_n || !reset_seen || !running || undetected_upsets)
         bank_mismatch[bank] |-> !$past(
         live_known[bank]
     ));

@@ -113,6 +113,14 @@ module khb_bank_checker
     end
   end
 
+  // A check that looks back n cycles waits until rst_n has been high for n cycles, because the
+  // ports still show the state from before the reset during a reset cycle.
+  logic [1:0] running;
+
+  always_ff @(posedge clk) begin
+    running <= {running[0], rst_n};
+  end
+
   // entries appended and not yet spliced back
   logic [TOTAL_W-1:0] listed;
 
@@ -194,7 +202,8 @@ module khb_bank_checker
       read_grant |-> ##2 data2_read);
 
   response_only_for_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) data2_read |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !(&running))
+      data2_read |-> $past(
       read_grant, 2
   ));
 

@@ -38,6 +38,14 @@ module khb_index_checker
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
 
+  // A check that looks back n cycles waits until rst_n has been high for n cycles, because the
+  // read stages still show the state from before the reset during a reset cycle.
+  logic [2:0] running;
+
+  always_ff @(posedge clk) begin
+    running <= {running[1:0], rst_n};
+  end
+
   // zero write-back of a slot that held no crossing when the scrubber was presented it
   logic scrub_presented_unused;
   logic scrub_zero_request;
@@ -101,12 +109,14 @@ module khb_index_checker
         read_grant[client] |-> ##2 read_valid[client]);
 
     no_data_without_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) read_valid[client] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !(&running[1:0]))
+        read_valid[client] |-> $past(
         read_grant[client], 2
     ));
 
     write_three_after_read :
-    assert property (@(posedge clk) disable iff (!rst_n) write_request[client] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !(&running))
+        write_request[client] |-> $past(
         read_grant[client], 3
     ) && write_slot[client] == $past(
         read_slot[client], 3
@@ -114,7 +124,7 @@ module khb_index_checker
 
     if (client != CLIENT_RELEASE) begin : g_modify
       uncorrectable_never_rewritten :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !running[0])
           write_request[client] && !(client == CLIENT_SCRUB && scrub_zero_request) |->
           (write_select[client] & $past(
           presented_uncorrectable

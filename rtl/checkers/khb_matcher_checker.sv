@@ -59,6 +59,14 @@ module khb_matcher_checker
     end
   end
 
+  // A check that looks back n cycles waits until rst_n has been high for n cycles, because the
+  // reader still shows the state from before the reset during a reset cycle.
+  logic [1:0] running;
+
+  always_ff @(posedge clk) begin
+    running <= {running[0], rst_n};
+  end
+
   logic word_taken;
   word_type_e word_type;
   header_word_t header;
@@ -197,7 +205,7 @@ module khb_matcher_checker
         bank_read_valid[bank] |-> ##2 bank_response_valid[bank]);
 
     bank_response_only_for_read :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !(&running))
         bank_response_valid[bank] |-> $past(
         bank_read_valid[bank], 2
     ));

@@ -49,6 +49,14 @@ module khb_release_checker
   logic usage_before;
   logic [RELEASE_GROUP_W-1:0] next_group;
 
+  // The previous-cycle copies below have no reset, so the checks that read them wait for a cycle
+  // with rst_n high.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    running <= rst_n;
+  end
+
   // history of granted reads
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,7 +96,7 @@ module khb_release_checker
 
   // usage groups in order
   usage_group_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
       usage_valid && usage_group == '0 |-> data_before);
 
   usage_group_next :
@@ -96,7 +104,7 @@ module khb_release_checker
       usage_valid && usage_group != LAST_GROUP |=> usage_valid && usage_group == next_group);
 
   usage_group_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
       usage_valid && usage_group != '0 |-> usage_before);
 
   // what the audit sees of a release
