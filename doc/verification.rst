@@ -10,6 +10,13 @@ in ``dv/tests`` run in the default build and in the lite build
 (``TRIPLICATE=0 SCRUBBER=0``).
 Concurrent assertions and cover properties sit in the checker modules of
 ``rtl/khb_checkers.f``, which are bound to the units in every simulation.
+An assertion that looks back n cycles, through ``$past`` or a register copy
+without reset, is disabled until ``rst_n`` has been high for n cycles, because
+in a reset cycle the pipeline stages still show the state from before the
+reset. ``top_reset::reset_after_take`` applies a one-cycle reset one, two,
+three, four and five cycles after a take for an open crossing, and checks
+that the records sent once ``ready`` rises again come out in their event as
+the model expects.
 
 Tests
 -----
