@@ -43,7 +43,10 @@ checks the output.  The free points are these:
 * a crossing can be cut at its slot deadline only when the summary of an
   event covering it leaves after the deadline.  Then any subset of its
   records is accepted, with the missing columns flagged, or the crossing is
-  lost (no records, every truncation bit, ``crossing_lost``).
+  lost (no records, every truncation bit, ``crossing_lost``).  With
+  ``output_flows`` set, the test states that the output never stalls the
+  event buffer, so no copy may be cut, and an event word that leaves the
+  block without an event credit in hand is an error.
 * the trigger queue may free an entry once the event's summary may have been
   handed to the output, one cycle before it is seen, and frees it at the
   latest ``QUEUE_LAG`` cycles after the event's last word.  A trigger in
@@ -106,6 +109,7 @@ checks the output.  The free points are these:
 
 from __future__ import annotations
 
+import bisect
 import enum
 import heapq
 from collections import deque
@@ -597,6 +601,7 @@ class KhbModel:
         self.relax_data = False
         self.relax_walk = False
         self.relax_header = False
+        self.output_flows = False
 
         # counters and status
         self.counters = {}
@@ -1846,6 +1851,10 @@ class KhbModel:
         words = len(self.word_cycles[channel])
         if words > credits or self.credit_cycles[channel][words - 1] >= cycle:
             self._error(cycle, f"word on channel {channel} without a credit returned before it")
+        elif channel == CHANNEL_EVENT and self.output_flows:
+            returned = bisect.bisect_left(self.credit_cycles[channel], cycle)
+            if returned == words:
+                self._error(cycle, "last event credit used, so the output may have stalled the event buffer")
         if channel == CHANNEL_SERVICE:
             self._service_word(cycle, data)
         else:
@@ -2114,7 +2123,7 @@ class KhbModel:
                 must = may = ALL_COLUMNS
             must |= slot.drop_must
             may |= slot.drop_must | slot.drop_may
-            cut = event.summary_time > (crossing + SLOT_DEADLINE) * PHASES
+            cut = not self.output_flows and event.summary_time > (crossing + SLOT_DEADLINE) * PHASES
             cap = self._cap_range(slot)
             observed = _multiset(groups[index])
             certain = _multiset(slot.records)
@@ -2222,7 +2231,8 @@ class KhbModel:
                 expected.cap.append(self._cap_range(slot))
                 expected.truncated_must |= slot.drop_must
                 expected.truncated_may |= slot.drop_must | slot.drop_may
-                if event.summary_time is not None and event.summary_time > (crossing + SLOT_DEADLINE) * PHASES:
+                deadline = (crossing + SLOT_DEADLINE) * PHASES
+                if not self.output_flows and event.summary_time is not None and event.summary_time > deadline:
                     expected.may_cut.append(index)
             result.append(expected)
         return result

@@ -540,6 +540,25 @@ def test_crossing_lost_after_deadline():
     assert (lost.low, lost.high) == (0, 0)
 
 
+def test_cut_with_the_output_flowing_is_reported():
+    model = deadline_model()
+    model.output_flows = True
+    words = [encode_header(0x55, 5, 1), encode_summary(0x55, False, False, False, 1, 1)]
+    words.append(encode_record(False, 0, record(0, 5)))
+    problems = send_words(model, Time(514, 0), words)
+    assert any("missing from crossing 5" in problem for problem in problems)
+
+
+def test_last_event_credit_with_the_output_flowing_is_reported():
+    model = deadline_model()
+    model.output_flows = True
+    model.output_credit(Time(505, 2), CHANNEL_EVENT)
+    model.output_credit(Time(505, 3), CHANNEL_EVENT)
+    assert model.output_word(Time(505, 4), CHANNEL_EVENT, encode_header(0x55, 5, 1)) == []
+    problems = model.output_word(Time(505, 5), CHANNEL_EVENT, encode_summary(0x55, False, False, False, 2, 0))
+    assert any("last event credit" in problem for problem in problems)
+
+
 def test_crossing_lost_before_deadline_is_reported():
     model = deadline_model()
     words = [encode_header(0x55, 5, 1), encode_summary(0x55, False, False, True, 0, 0xFFFF)]

@@ -139,6 +139,7 @@ class Environment:
         self.last_event_word = 0
         self.trace = bool(os.environ.get("KHB_TRACE"))
         self.observe_expiry = True
+        self.output_flows = False
         self.moves = []
         self.unpredictable = {}
 
@@ -182,6 +183,7 @@ class Environment:
             return
         if self.model is None:
             self.model = KhbModel(scrubber=variant_has_scrubber())
+            self.model.output_flows = self.output_flows
             if self.observe_expiry:
                 self.model.monitor_expiry()
             if self.passes.handle is not None:

@@ -91,6 +91,11 @@ CASES = [
     ("top_meet", "readback_queue_full_value"),
     ("top_meet", "faults_in_relink_sweep"),
     ("top_meet", "last_bank_leaves_while_record_waits"),
+    # copies that must end before the slot deadline while the output flows
+    ("top_deadline", "dense_crossing_latency_500"),
+    ("top_deadline", "dense_crossing_latency_496"),
+    ("top_deadline", "dense_crossing_latency_492"),
+    ("top_deadline", "latency_drop_under_load"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),
@@ -127,7 +132,16 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_intact"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {}
+KNOWN = {
+    ("*", "dense_crossing_latency_500"): "the slot deadline cuts the copy of 128 records of one crossing with the "
+                                         "output flowing",
+    ("*", "dense_crossing_latency_496"): "the slot deadline cuts the copy of 128 records of one crossing with the "
+                                         "output flowing",
+    ("*", "dense_crossing_latency_492"): "the slot deadline cuts the copy of 128 records of one crossing with the "
+                                         "output flowing",
+    ("*", "latency_drop_under_load"): "the slot deadline cuts copies during a latency decrease from 500 with the "
+                                      "output flowing",
+}
 
 
 def settings(variant, testcase):

@@ -147,6 +147,11 @@ The cluster compressor, with the targets of its specification:
 
 - Command decoder: the triplicated command decoder with configuration scrubbing, a second block usable on its own
   like the cluster compressor, is not built yet.
+- Copies cut at the slot deadline with the output flowing: near latency 500 the slot deadline ends copies although
+  the event credits never run out, and the specification allows such a cut only when the output stalls the event
+  buffer. 128 records of one crossing arrive as 54, 86 and 118 at latencies 500, 496 and 492, and a latency decrease
+  from 500 to 4 under load cuts crossings of 16 records during the slew. The records left out carry their truncation
+  bits. The four cases of `top_deadline` are expected failures in both builds.
 - Entry invariant: the ghost owner of every bank entry is checked only to 30 cycles from reset (`make formal-entry`),
   because no run of its induction step decided within 18 minutes with any solver tried. The bank's shape and held link
   words are proved unbounded, the reuse of a spliced entry is only covered, and the path from admission to release is
@@ -173,8 +178,9 @@ The cluster compressor, with the targets of its specification:
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
 
-None of these issues corrupts a delivered record or hangs the block. A record that is lost is counted in LATE or
-REFUSED, and a refused record also sets its truncation bit.
+Apart from the copies cut at the slot deadline, none of these issues loses or corrupts a delivered record, and none
+hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets its truncation
+bit.
 
 Known issues of the cluster compressor:
 
