@@ -96,6 +96,7 @@ CASES = [
     ("top_deadline", "dense_crossing_latency_496"),
     ("top_deadline", "dense_crossing_latency_492"),
     ("top_deadline", "latency_drop_under_load"),
+    ("top_deadline", "deadline_stress"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),
@@ -141,6 +142,8 @@ KNOWN = {
                                          "output flowing",
     ("*", "latency_drop_under_load"): "the slot deadline cuts copies during a latency decrease from 500 with the "
                                       "output flowing",
+    ("*", "deadline_stress"): "the slot deadline cuts a copy of a dense crossing near latency 500 with the output "
+                              "flowing",
 }
 
 

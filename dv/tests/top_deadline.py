@@ -1,8 +1,10 @@
+import random
 from collections import Counter
 from dataclasses import dataclass
 
 import cocotb
 
+from bench import named_seed
 from model import Decision
 from scenario import (
     ADDRESS_CROSSINGS_LOST,
@@ -10,11 +12,12 @@ from scenario import (
     ADDRESS_RUN_CAP_DROPS,
     ADDRESS_TRIGGERS_ACCEPTED,
     ADDRESS_TRIGGERS_LOST,
+    ADDRESS_WINDOW,
     report,
     started,
     trigger_crossing,
 )
-from traffic import TriggerTraffic, random_payload
+from traffic import Traffic, TriggerTraffic, random_payload, uniform_rates
 from words import NUM_COLUMNS, NUM_SLOTS, PHASES
 
 DENSE_RECORDS_PER_COLUMN = 8
@@ -23,6 +26,15 @@ CLUSTER_RECORDS = 4
 CLUSTER_PERIOD = 10
 SLEW_START = 520
 SLEW_CROSSINGS = 128
+STRESS_CROSSINGS = 1200
+STRESS_LATENCY_LOW = 480
+STRESS_LATENCY_HIGH = 500
+STRESS_RATE = 1.5
+STRESS_TRIGGER_PROBABILITY = 1 / 16
+STRESS_DENSE_LOW = 64
+STRESS_DENSE_HIGH = 200
+STRESS_DENSE_GAP = (40, 80)
+STRESS_WINDOW_CHANGE = 1 / 100
 
 
 @dataclass
@@ -31,6 +43,7 @@ class CrossingCopy:
     crossing: int
     admitted: int
     delivered: int
+    cap: int
     missing: int
     summary_lag: int
     truncated: int
@@ -55,21 +68,33 @@ def crossing_copies(env):
         bench.check(event.tag == expected.tag, f"event of tag {event.tag} where the model expects {expected.tag}")
         summary = event.summary
         summary_crossing = env.crossings_since_reset(event.summary_cycle)
+        event_copies = []
+        allowed = expected.truncated_may
         for index, crossing in enumerate(expected.crossings):
             delivered = Counter((word.column, word.record) for word, _ in event.records
                                 if word.record % NUM_SLOTS == crossing % NUM_SLOTS)
             admitted = Counter(expected.records[index])
-            copies.append(CrossingCopy(
+            missing = admitted - delivered
+            copy = CrossingCopy(
                 tag=event.tag,
                 crossing=crossing,
                 admitted=sum(admitted.values()),
                 delivered=sum(delivered.values()),
-                missing=sum((admitted - delivered).values()),
+                cap=expected.cap[index].low,
+                missing=sum(missing.values()),
                 summary_lag=summary_crossing - crossing,
                 truncated=summary.truncated,
-                unexpected_truncation=summary.truncated & ~expected.truncated_may,
+                unexpected_truncation=0,
                 crossing_lost=summary.crossing_lost,
-            ))
+            )
+            # records left out by the run cap flag their columns
+            if not is_cut(copy):
+                for column, _ in missing:
+                    allowed |= 1 << column
+            event_copies.append(copy)
+        for copy in event_copies:
+            copy.unexpected_truncation = summary.truncated & ~allowed
+        copies += event_copies
     return copies
 
 
@@ -80,7 +105,7 @@ def describe(copy):
 
 
 def is_cut(copy):
-    return copy.missing > 0 or copy.crossing_lost
+    return copy.missing > max(0, copy.admitted - copy.cap) or copy.crossing_lost
 
 
 def copy_problems(copies):
@@ -100,12 +125,12 @@ def copy_problems(copies):
 async def lost_counters(env):
     cap_drops = (await env.read(ADDRESS_RUN_CAP_DROPS)).read_data
     crossings_lost = (await env.read(ADDRESS_CROSSINGS_LOST)).read_data
-    problems = []
-    if cap_drops:
-        problems.append(f"RUN_CAP_DROPS {cap_drops}")
-    if crossings_lost:
-        problems.append(f"CROSSINGS_LOST {crossings_lost}")
-    return cap_drops, crossings_lost, problems
+    return cap_drops, crossings_lost
+
+
+def counter_problems(cap_drops, crossings_lost):
+    return [f"{name} {value}" for name, value in (("RUN_CAP_DROPS", cap_drops), ("CROSSINGS_LOST", crossings_lost))
+            if value]
 
 
 async def dense_crossing(dut, latency):
@@ -129,9 +154,9 @@ async def dense_crossing(dut, latency):
     sent = NUM_COLUMNS * DENSE_RECORDS_PER_COLUMN
     admitted = sum(1 for take in env.takes if take.decision == Decision.ADMIT)
     copies = crossing_copies(env)
-    cap_drops, crossings_lost, counter_problems = await lost_counters(env)
+    cap_drops, crossings_lost = await lost_counters(env)
     problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
-    problems += copy_problems(copies) + counter_problems
+    problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
     for copy in copies:
         report(env, f"{sent} records taken within {taken} crossings, {describe(copy)}, cap drops {cap_drops}, "
                     f"crossings lost {crossings_lost}")
@@ -213,15 +238,94 @@ async def latency_drop_under_load(dut):
     await env.drain(12000)
 
     copies = crossing_copies(env)
-    cap_drops, crossings_lost, counter_problems = await lost_counters(env)
+    cap_drops, crossings_lost = await lost_counters(env)
     accepted = (await env.read(ADDRESS_TRIGGERS_ACCEPTED)).read_data
     lost = (await env.read(ADDRESS_TRIGGERS_LOST)).read_data
-    problems = copy_problems(copies) + counter_problems
+    problems = copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
     slew_copies = [copy for copy in copies if env.timeline.reached(copy.crossing) >= slew_from]
     cut = sorted({copy.crossing for copy in slew_copies if is_cut(copy)})
     report(env, f"{len(env.events.events)} events for {accepted} triggers accepted and {lost} lost, "
                 f"{len({copy.crossing for copy in slew_copies})} crossings closed in the slew, {len(cut)} of them "
                 f"cut, cap drops {cap_drops}, crossings lost {crossings_lost}")
+    for copy in copies:
+        if is_cut(copy):
+            report(env, describe(copy))
+    bench.check(not problems, "; ".join(problems))
+    await env.finish()
+
+
+
+async def trigger_when_closed(env, crossing):
+    bench = env.bench
+    await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle + 1))
+                           >= crossing, 600 * PHASES, f"trigger pointer at crossing {crossing}")
+    env.triggers.fire(phase=env.random.randrange(PHASES), cycle=bench.cycle + 1)
+
+
+def send_dense(env, crossing, count):
+    for _ in range(count):
+        env.columns.send(env.random.randrange(NUM_COLUMNS), random_payload(env.random), stamp=crossing % NUM_SLOTS)
+
+
+@cocotb.test()
+async def deadline_stress(dut):
+    plan = random.Random(named_seed("deadline_stress plan"))
+    latencies = sorted(plan.sample(range(STRESS_LATENCY_LOW, STRESS_LATENCY_HIGH + 1), 3), reverse=True)
+    env = await started(dut, "deadline_stress", (STRESS_CROSSINGS + 700) * PHASES + 12000,
+                        latency=latencies[0], window=plan.randint(1, 4), setup=flowing)
+    bench = env.bench
+    rng = env.random
+    first = env.crossings_since_reset(bench.cycle)
+    traffic = Traffic(env, uniform_rates(STRESS_RATE))
+    triggers = TriggerTraffic(env, STRESS_TRIGGER_PROBABILITY)
+    traffic.start()
+    triggers.start()
+
+    # dense crossings at random gaps, about half of them triggered once they close, and two latency decreases
+    # in the second half of the run
+    dense = []
+    decreases = {first + STRESS_CROSSINGS * (step + 1) // (len(latencies) + 1): latency
+                 for step, latency in enumerate(latencies) if step}
+    crossing = first
+    next_dense = first + rng.randint(*STRESS_DENSE_GAP)
+    while crossing < first + STRESS_CROSSINGS:
+        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) > crossing, 2 * PHASES,
+                               f"crossing {crossing + 1}")
+        crossing = env.crossings_since_reset(bench.cycle)
+        if crossing >= next_dense:
+            count = rng.randint(STRESS_DENSE_LOW, STRESS_DENSE_HIGH)
+            send_dense(env, crossing, count)
+            dense.append((crossing, count))
+            if rng.random() < 0.5:
+                cocotb.start_soon(trigger_when_closed(env, crossing))
+            next_dense = crossing + rng.randint(*STRESS_DENSE_GAP)
+        if crossing in decreases:
+            await env.write(ADDRESS_LATENCY, decreases[crossing])
+        if rng.random() < STRESS_WINDOW_CHANGE:
+            await env.write(ADDRESS_WINDOW, rng.randint(1, 4))
+
+    # random triggers go on until the last crossing with records has closed
+    traffic.stop()
+    await bench.wait_until(env.columns.idle, 200 * PHASES, "dense records taken")
+    await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle)) > crossing,
+                           (max(latencies) + 8) * PHASES, "last crossing closed")
+    triggers.stop()
+    await env.drain(20000)
+
+    copies = crossing_copies(env)
+    # dense crossings meet the run caps of windows 2 to 4, and every record past a cap must be counted
+    cap_drops, crossings_lost = await lost_counters(env)
+    problems = copy_problems(copies) + counter_problems(0, crossings_lost)
+    expected_drops = env.counter(ADDRESS_RUN_CAP_DROPS)
+    if cap_drops not in expected_drops:
+        problems.append(f"RUN_CAP_DROPS {cap_drops}, the model expects {expected_drops.low} to {expected_drops.high}")
+    dense_crossings = {crossing for crossing, _ in dense}
+    dense_copies = [copy for copy in copies if copy.crossing in dense_crossings]
+    report(env, f"latency {' then '.join(str(latency) for latency in latencies)}, {len(dense)} dense crossings of "
+                f"{min(count for _, count in dense)} to {max(count for _, count in dense)} records, "
+                f"{len({copy.crossing for copy in dense_copies})} of them in events, {len(env.events.events)} events, "
+                f"{len({copy.crossing for copy in copies if is_cut(copy)})} crossings cut, cap drops {cap_drops}, "
+                f"crossings lost {crossings_lost}")
     for copy in copies:
         if is_cut(copy):
             report(env, describe(copy))
