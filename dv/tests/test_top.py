@@ -96,6 +96,7 @@ CASES = [
     ("top_deadline", "dense_crossing_latency_496"),
     ("top_deadline", "dense_crossing_latency_492"),
     ("top_deadline", "latency_drop_under_load"),
+    ("top_deadline", "latency_drop_single_records"),
     ("top_deadline", "deadline_stress"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),

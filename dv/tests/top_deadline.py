@@ -180,10 +180,7 @@ async def dense_crossing_latency_492(dut):
     await dense_crossing(dut, 492)
 
 
-# Every column sees a cluster of hits in one crossing every CLUSTER_PERIOD crossings. That is slightly more than
-# the 6/16 of a record per crossing that round robin takes from it, so no column runs dry, and the open columns
-# leave 16 admitted records in every cluster crossing.
-class Clusters:
+class Feeder:
     def __init__(self, env):
         self.env = env
         self.enabled = False
@@ -195,6 +192,14 @@ class Clusters:
     def stop(self):
         self.enabled = False
 
+    def _tick(self):
+        pass
+
+
+# Every column sees a cluster of hits in one crossing every CLUSTER_PERIOD crossings. That is slightly more than
+# the 6/16 of a record per crossing that round robin takes from it, so no column runs dry, and the open columns
+# leave 16 admitted records in every cluster crossing.
+class Clusters(Feeder):
     def _tick(self):
         env = self.env
         bench = env.bench
@@ -208,17 +213,27 @@ class Clusters:
                 env.columns.send(column, random_payload(env.random), stamp=crossing % NUM_SLOTS)
 
 
-@cocotb.test()
-async def latency_drop_under_load(dut):
+# every column keeps two records waiting, each stamped with the crossing in which it is sent
+class Backlog(Feeder):
+    def _tick(self):
+        env = self.env
+        if not self.enabled or env.bench.in_reset or not env.bench.ready:
+            return
+        for column in range(NUM_COLUMNS):
+            if env.columns.backlog(column) < 2:
+                env.columns.send(column, random_payload(env.random))
+
+
+async def latency_drop(dut, name, source):
     closed = {column: 0 for column in range(NUM_COLUMNS) if column not in OPEN_COLUMNS}
-    env = await started(dut, "latency_drop_under_load", (SLEW_START + SLEW_CROSSINGS + 400) * PHASES + 8000,
+    env = await started(dut, name, (SLEW_START + SLEW_CROSSINGS + 400) * PHASES + 8000,
                         latency=500, window=2, quotas=closed, setup=flowing)
     bench = env.bench
     ready_crossing = env.crossings_since_reset(bench.cycle)
 
     # every column backlogged, so admission takes a record for an open crossing in every admission phase
-    clusters = Clusters(env)
-    clusters.start()
+    backlog = source(env)
+    backlog.start()
     triggers = TriggerTraffic(env, 1.0, phases=[2])
     await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle)) >= 0,
                            510 * PHASES, "trigger pointer running")
@@ -234,7 +249,7 @@ async def latency_drop_under_load(dut):
     # a trigger that finds the queue full is lost with the flag and count that the model expects, so only
     # the events of accepted triggers are checked for their records
     triggers.stop()
-    clusters.stop()
+    backlog.stop()
     await env.drain(12000)
 
     copies = crossing_copies(env)
@@ -253,6 +268,15 @@ async def latency_drop_under_load(dut):
     bench.check(not problems, "; ".join(problems))
     await env.finish()
 
+
+@cocotb.test()
+async def latency_drop_under_load(dut):
+    await latency_drop(dut, "latency_drop_under_load", Clusters)
+
+
+@cocotb.test()
+async def latency_drop_single_records(dut):
+    await latency_drop(dut, "latency_drop_single_records", Backlog)
 
 
 async def trigger_when_closed(env, crossing):

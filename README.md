@@ -152,7 +152,7 @@ The cluster compressor, with the targets of its specification:
   buffer. 128 records of one crossing arrive as 54, 86 and 118 at latencies 500, 496 and 492, and a latency decrease
   from 500 to 4 under load cuts crossings of 16 records during the slew. The records left out carry their truncation
   bits. In a random mix of dense crossings at latencies 480 to 500, copies cut at the deadline also leave records past
-  a run cap uncounted in RUN_CAP_DROPS. The five cases of `top_deadline` are expected failures in both builds.
+  a run cap uncounted in RUN_CAP_DROPS. Five cases of `top_deadline` are expected failures in both builds.
 - Entry invariant: the ghost owner of every bank entry is checked only to 30 cycles from reset (`make formal-entry`),
   because no run of its induction step decided within 18 minutes with any solver tried. The bank's shape and held link
   words are proved unbounded, the reuse of a spliced entry is only covered, and the path from admission to release is
