@@ -92,6 +92,13 @@ CASES = [
     ("top_meet", "readback_queue_full_value"),
     ("top_meet", "faults_in_relink_sweep"),
     ("top_meet", "last_bank_leaves_while_record_waits"),
+    # copies that must end before the slot deadline while the output flows
+    ("top_deadline", "dense_crossing_latency_500"),
+    ("top_deadline", "dense_crossing_latency_496"),
+    ("top_deadline", "dense_crossing_latency_492"),
+    ("top_deadline", "latency_drop_under_load"),
+    ("top_deadline", "latency_drop_single_records"),
+    ("top_deadline", "deadline_stress"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),
@@ -128,7 +135,18 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_intact"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {}
+KNOWN = {
+    ("*", "dense_crossing_latency_500"): "the slot deadline cuts the copy of 128 records of one crossing with the "
+                                         "output flowing",
+    ("*", "dense_crossing_latency_496"): "the slot deadline cuts the copy of 128 records of one crossing with the "
+                                         "output flowing",
+    ("*", "dense_crossing_latency_492"): "the slot deadline cuts the copy of 128 records of one crossing with the "
+                                         "output flowing",
+    ("*", "latency_drop_under_load"): "the slot deadline cuts copies during a latency decrease from 500 with the "
+                                      "output flowing",
+    ("*", "deadline_stress"): "the slot deadline cuts a copy of a dense crossing near latency 500 with the output "
+                              "flowing",
+}
 
 
 def settings(variant, testcase):
