@@ -33,6 +33,7 @@ cutpoint w:u_harness.u_index.count_word w:u_harness.u_index.drop_word w:u_harnes
 ../../rtl/interfaces/khb_usage_if.sv
 ../../rtl/interfaces/khb_audit_if.sv
 ../../rtl/common/khb_coded_reg.sv
+../../rtl/common/khb_fifo.sv
 ../../rtl/common/khb_ram_1p.sv
 ../../rtl/common/khb_ram_1r1w.sv
 ../../rtl/common/khb_rr_arbiter.sv
@@ -62,6 +63,7 @@ khb_timebase_if.sv
 khb_usage_if.sv
 khb_audit_if.sv
 khb_coded_reg.sv
+khb_fifo.sv
 khb_ram_1p.sv
 khb_ram_1r1w.sv
 khb_rr_arbiter.sv

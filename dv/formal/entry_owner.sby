@@ -27,6 +27,7 @@ check -assert
 ../../rtl/interfaces/khb_usage_if.sv
 ../../rtl/interfaces/khb_audit_if.sv
 ../../rtl/common/khb_coded_reg.sv
+../../rtl/common/khb_fifo.sv
 ../../rtl/common/khb_ram_1p.sv
 ../../rtl/common/khb_ram_1r1w.sv
 ../../rtl/common/khb_rr_arbiter.sv
@@ -56,6 +57,7 @@ khb_timebase_if.sv
 khb_usage_if.sv
 khb_audit_if.sv
 khb_coded_reg.sv
+khb_fifo.sv
 khb_ram_1p.sv
 khb_ram_1r1w.sv
 khb_rr_arbiter.sv

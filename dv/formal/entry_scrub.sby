@@ -37,6 +37,7 @@ cutpoint w:u_harness.g_bank*.u_bank.link_enable
 ../../rtl/interfaces/khb_usage_if.sv
 ../../rtl/interfaces/khb_audit_if.sv
 ../../rtl/common/khb_coded_reg.sv
+../../rtl/common/khb_fifo.sv
 ../../rtl/common/khb_ram_1p.sv
 ../../rtl/common/khb_ram_1r1w.sv
 ../../rtl/common/khb_rr_arbiter.sv
@@ -66,6 +67,7 @@ khb_timebase_if.sv
 khb_usage_if.sv
 khb_audit_if.sv
 khb_coded_reg.sv
+khb_fifo.sv
 khb_ram_1p.sv
 khb_ram_1r1w.sv
 khb_rr_arbiter.sv

@@ -34,6 +34,7 @@ module khb_reader_copy_harness
 );
 
   localparam int SLOT_READ_DELAY = 2;
+  localparam int QUEUE_COUNT_W = $clog2(SLOT_QUEUE_DEPTH + 1);
 
   logic [RUN_POINTER_W-1:0] fetch_run;
   logic run_done;
@@ -160,6 +161,21 @@ module khb_reader_copy_harness
   logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] reads_done;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] expected_entry;
   logic [SLOT_COUNT_W:0] column_written;
+  logic [QUEUE_COUNT_W-1:0] queued;
+  logic [QUEUE_COUNT_W-1:0] queued_ahead;
+  logic followed_load;
+
+  // runs fetched before the followed run leave the slot queue ahead of it
+  assign queued = u_reader.u_slot_queue.count;
+  assign followed_load = stage == FOLLOW_FETCHED && u_reader.slot_load && queued_ahead == '0;
+
+  always_ff @(posedge clk) begin
+    if (stage == FOLLOW_IDLE && fetch_taken && follow_run) begin
+      queued_ahead <= queued - QUEUE_COUNT_W'(u_reader.slot_load);
+    end else if (stage == FOLLOW_FETCHED && u_reader.slot_load && queued_ahead != '0) begin
+      queued_ahead <= queued_ahead - 1'b1;
+    end
+  end
 
   assign fetch_taken = (index_read_request && index_read_grant) || u_reader.fetch_lost;
   assign issue_mine = stage == FOLLOW_ISSUING;
@@ -178,7 +194,7 @@ module khb_reader_copy_harness
           end
         end
         FOLLOW_FETCHED: begin
-          if (u_reader.slot_load) begin
+          if (followed_load) begin
             stage <= FOLLOW_ISSUING;
           end
         end
@@ -205,7 +221,7 @@ module khb_reader_copy_harness
       followed_place <= follow_place;
       followed_column <= follow_column;
     end
-    if (stage == FOLLOW_FETCHED && u_reader.slot_load) begin
+    if (followed_load) begin
       followed_parity <= !u_reader.issue_parity;
       followed_lost <= u_reader.slot_lost;
       column_limit <= u_reader.slot_data.column_count[followed_column];
@@ -220,7 +236,7 @@ module khb_reader_copy_harness
 
   // walk of the followed run
   always_ff @(posedge clk) begin
-    if (stage == FOLLOW_FETCHED && u_reader.slot_load) begin
+    if (followed_load) begin
       reads_done <= '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         expected_entry[bank] <= u_reader.slot_data.list[bank].head;
@@ -232,7 +248,7 @@ module khb_reader_copy_harness
         end
       end
     end
-    if (response_mine && !(stage == FOLLOW_FETCHED && u_reader.slot_load)) begin
+    if (response_mine && !followed_load) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (u_reader.pipe2.bank == BANK_W'(bank) && !bank_response_link_error[bank]) begin
           expected_entry[bank] <= bank_response_link[bank].next;
@@ -272,7 +288,7 @@ module khb_reader_copy_harness
   end
 
   always_ff @(posedge clk) begin
-    if (stage == FOLLOW_FETCHED && u_reader.slot_load) begin
+    if (followed_load) begin
       record_written <= 1'b0;
       record_capped <= 1'b0;
       column_written <= '0;
@@ -363,7 +379,7 @@ module khb_reader_copy_harness
   logic [RUN_POINTER_W-1:0] runs_open;
 
   always_ff @(posedge clk) begin
-    if (stage == FOLLOW_FETCHED && u_reader.slot_load) begin
+    if (followed_load) begin
       link_error_seen <= '0;
       list_bad <= u_reader.slot_lost ? '0 : u_reader.slot_uncorrectable.list;
       kept_issued <= '0;
@@ -384,13 +400,15 @@ module khb_reader_copy_harness
       u_reader.pipe1.parity == followed_parity) + 2'(u_reader.pipe2.valid &&
       u_reader.pipe2.keep && u_reader.pipe2.parity == followed_parity);
   assign accumulating = stage == FOLLOW_DRAINING || (stage == FOLLOW_ISSUING && !u_reader.drain_valid);
-  assign runs_open = RUN_POINTER_W'(u_reader.fetch_waiting || u_reader.slot_valid) +
+  assign runs_open = RUN_POINTER_W'(u_reader.fetch_waiting) + RUN_POINTER_W'(queued) +
       RUN_POINTER_W'(u_reader.issue_valid) + RUN_POINTER_W'(u_reader.drain_valid);
 
   always_comb begin
     if (initialized && rst_n) begin
       assert (u_reader.fetch_waiting == (slot_read_pipe != '0) && slot_read_pipe != '1);
-      assert (!(u_reader.fetch_waiting && u_reader.slot_valid));
+      assert (queued <= QUEUE_COUNT_W'(SLOT_QUEUE_DEPTH));
+      assert (!(u_reader.fetch_waiting && u_reader.queue_full));
+      assert (u_reader.slot_valid == (queued != '0));
       assert (fetch_run - copy_run == runs_open);
       assert (buffer_head == next_run_start + BUFFER_POINTER_W'(u_reader.copied_length));
       assert (!(u_reader.drain_valid && u_reader.issue_valid &&
@@ -413,8 +431,10 @@ module khb_reader_copy_harness
 
       case (stage)
         FOLLOW_FETCHED: begin
-          assert (u_reader.fetch_waiting || u_reader.slot_valid);
-          assert (fetch_run == followed_run + 1'b1);
+          assert (queued_ahead < queued || (u_reader.fetch_waiting && queued_ahead == queued &&
+                  fetch_run == followed_run + 1'b1));
+          assert (followed_run == copy_run + RUN_POINTER_W'(u_reader.drain_valid) +
+                  RUN_POINTER_W'(u_reader.issue_valid) + RUN_POINTER_W'(queued_ahead));
         end
         FOLLOW_ISSUING: begin
           assert (u_reader.issue_valid && u_reader.issue_parity == followed_parity);

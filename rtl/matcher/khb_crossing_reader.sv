@@ -58,6 +58,7 @@ module khb_crossing_reader
 
   localparam int COPY_COUNT_W = SLOT_COUNT_W + 1;
   localparam int CAP_W = EVENT_COUNT_W;
+  localparam int SLOT_QUEUE_COUNT_W = $clog2(SLOT_QUEUE_DEPTH + 1);
 
   typedef struct packed {
     logic valid;
@@ -65,6 +66,14 @@ module khb_crossing_reader
     logic keep;
     logic parity;
   } read_tag_t;
+
+  typedef struct packed {
+    logic [CROSSING_W-1:0] crossing;
+    logic [WINDOW_W-1:0] window_less_one;
+    logic lost;
+    slot_select_t uncorrectable;
+    slot_t data;
+  } slot_entry_t;
 
   typedef struct packed {
     column_counts_t counts;
@@ -92,6 +101,16 @@ module khb_crossing_reader
   logic fetch_open;
   logic fetch_lost;
   logic fetch_granted;
+  logic [CROSSING_W-1:0] request_crossing;
+  logic [WINDOW_W-1:0] request_window;
+
+  // slots read ahead of the copy
+  logic queue_push;
+  slot_entry_t queue_entry;
+  slot_entry_t queue_head;
+  logic queue_empty;
+  logic queue_full;
+  logic [SLOT_QUEUE_COUNT_W-1:0] unused_queue_count;
   logic slot_valid;
   logic slot_load;
   logic [CROSSING_W-1:0] slot_crossing;
@@ -115,7 +134,9 @@ module khb_crossing_reader
     fetch_window <= fetch_window_less_one;
   end
 
-  assign fetch_open = fetch_known && !slot_valid && !fetch_waiting;
+  // The queue has room for the read in flight, because a read is requested only with room and
+  // only one is outstanding.
+  assign fetch_open = fetch_known && !fetch_waiting && !queue_full;
   assign fetch_lost = fetch_open && past_deadline(write_ptr, fetch_slot);
   assign fetch_offset = crossing_offset(fetch_slot, expiry_ptr);
   assign closed_offset = crossing_offset(closed_limit, expiry_ptr);
@@ -127,7 +148,6 @@ module khb_crossing_reader
     if (!rst_n) begin
       fetch_run <= '0;
       fetch_waiting <= 1'b0;
-      slot_valid <= 1'b0;
     end else begin
       if (fetch_granted || fetch_lost) begin
         fetch_run <= fetch_run + 1'b1;
@@ -137,25 +157,47 @@ module khb_crossing_reader
       end else if (index_read_valid) begin
         fetch_waiting <= 1'b0;
       end
-      if (fetch_lost || (fetch_waiting && index_read_valid)) begin
-        slot_valid <= 1'b1;
-      end else if (slot_load) begin
-        slot_valid <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_granted || fetch_lost) begin
-      slot_crossing <= fetch_slot;
-      slot_window_less_one <= fetch_window;
-      slot_lost <= fetch_lost;
-    end
-    if (fetch_waiting && index_read_valid) begin
-      slot_data <= index_read_data;
-      slot_uncorrectable <= index_read_uncorrectable;
+    if (fetch_granted) begin
+      request_crossing <= fetch_slot;
+      request_window   <= fetch_window;
     end
   end
+
+  // a lost crossing takes its place in the queue without a read
+  assign queue_push = fetch_lost || (fetch_waiting && index_read_valid);
+  assign queue_entry = '{
+          crossing: fetch_waiting ? request_crossing : fetch_slot,
+          window_less_one: fetch_waiting ? request_window : fetch_window,
+          lost: !fetch_waiting,
+          uncorrectable: index_read_uncorrectable,
+          data: index_read_data
+      };
+
+  khb_fifo #(
+      .WIDTH($bits(slot_entry_t)),
+      .DEPTH(SLOT_QUEUE_DEPTH)
+  ) u_slot_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(queue_push),
+      .push_data(queue_entry),
+      .pop(slot_load),
+      .pop_data(queue_head),
+      .empty(queue_empty),
+      .full(queue_full),
+      .count(unused_queue_count)
+  );
+
+  assign slot_valid = !queue_empty;
+  assign slot_crossing = queue_head.crossing;
+  assign slot_window_less_one = queue_head.window_less_one;
+  assign slot_lost = queue_head.lost;
+  assign slot_data = queue_head.data;
+  assign slot_uncorrectable = queue_head.uncorrectable;
 
   // walk state of the issuing run
   logic issue_valid;

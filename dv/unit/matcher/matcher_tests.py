@@ -39,6 +39,7 @@ SETTLE_PHASE = 5
 ADMISSION_PHASES = (7, 0, 1, 2, 3, 4)
 RESPONSE_DELAY = 2
 RELEASE_TO_ADVANCE = 4
+QUEUE_FREE_DELAY = 4
 LINK_W = ENTRY_W + 4
 PULSES = (
     "trigger_accepted",
@@ -113,6 +114,7 @@ class MatcherBench:
         self.current_event = 0
         self.previous_valid = (0, 0)
         self.event_done_cycle = 0
+        self.event_done_cycles = deque(maxlen=TRIGGER_DEPTH)
         self.ready_high_since = 0
         self.timing_checked = 0
         self.longest_header_wait = 0
@@ -122,6 +124,7 @@ class MatcherBench:
         self.deadline_cycles = {}
         self.bad_list_plan = {}
         self.deposits = []
+        self.free_choices = 0
 
     # crossings as the index and the banks hold them
 
@@ -345,6 +348,11 @@ class MatcherBench:
             and queued < TRIGGER_DEPTH
             and self.last_trigger_crossing != time.trigger
         )
+        # an entry freed up to four cycles after the last word of its event may still count as held
+        freeing = sum(1 for cycle in self.event_done_cycles if self.cycle - cycle <= QUEUE_FREE_DELAY)
+        if accepted and queued + freeing >= TRIGGER_DEPTH:
+            accepted = bool(int(self.dut.u_matcher.trigger_accept.value))
+            self.free_choices += 1
         if accepted:
             self.triggers.append(Trigger(tag, time.trigger, self.window, self.cycle))
             self.last_trigger_crossing = time.trigger
@@ -408,6 +416,7 @@ class MatcherBench:
         if len(trigger.words) >= 2 and len(trigger.words) == 2 + parse_summary(trigger.words[1])["record_count"]:
             self.current_event += 1
             self.event_done_cycle = self.cycle
+            self.event_done_cycles.append(self.cycle)
 
     def check_header_timing(self, trigger):
         last = trigger.crossing + trigger.window - 1
@@ -965,6 +974,50 @@ async def long_stall_latency_500(dut):
     dut._log.info(
         f"{len(bench.losses)} lost triggers, {len(checker.may_be_cut)} crossings past a deadline, "
         f"{len(checker.lost_crossings)} crossings lost"
+    )
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def latency_slew_phase_6(dut):
+    latency = 500
+    bench = MatcherBench(dut, 72, latency=latency)
+    bench.default_records = (0, 4)
+    bench.admission_busy_probability = 1.0
+    bench.bank_ready_probability = 0.5
+    bench.window = 2
+    await bench.start()
+    bench.ready = 1
+    await bench.until_steady()
+
+    # Admission reads the index in every admission phase and release in every settle phase, so
+    # the reader is left phase 6 alone. After the latency falls to 4, two crossings close per
+    # crossing and the trigger queue fills.
+    first = bench.time.write + 1
+    slew = first + 20
+    last = slew + 120
+    for index, crossing in enumerate(range(first, last)):
+        bench.trigger_at(crossing, 2, index % 256)
+    await bench.until_crossing(slew)
+    bench.time.latency = 4
+    await bench.until_crossing(last)
+    await bench.drain(40000)
+    bench.finish()
+    if not bench.losses:
+        raise MatcherError("the trigger queue never filled during the slew")
+
+    # the output never stalls, so every event carries every record of its window
+    for trigger in bench.triggers:
+        summary = parse_summary(trigger.words[1])
+        listed = sum(len(bench.crossings[absolute].records)
+                     for absolute in range(trigger.crossing, trigger.crossing + trigger.window))
+        if summary["truncated"] or summary["crossing_lost"] or summary["record_count"] != listed:
+            raise MatcherError(
+                f"event with tag {trigger.tag} for crossing {trigger.crossing % NUM_SLOTS} has "
+                f"{summary['record_count']} of {listed} records, summary {summary}"
+            )
+    dut._log.info(
+        f"{len(bench.triggers)} events, {len(bench.losses)} lost triggers, "
+        f"{bench.free_choices} taken at the freeing of the last entry"
     )
 
 

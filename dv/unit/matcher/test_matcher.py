@@ -22,6 +22,7 @@ TESTS = [
     "uncorrectable_list_word",
     "quarantined_bank_still_read",
     "long_stall_latency_500",
+    "latency_slew_phase_6",
     "event_buffer_upsets",
     "queue_words_in_one_cycle",
     "buffer_words_in_one_cycle",
