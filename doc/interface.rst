@@ -631,16 +631,16 @@ A slot must be free again before the write pointer returns to it. A copy that
 is not complete when write − crossing ≥ 508 (mod 512) ends there. The columns
 of its uncopied records get their truncation bits. A copy counts as started
 once the reader's read of the slot has been granted. The reader reads the slot
-of a covered crossing from the settle phase after the crossing closes, as soon
-as the walk of the copy ahead of it has begun, whether or not the event buffer
-has room, so a crossing is lost only when its slot read is not granted before
-the deadline. It is then marked lost, with no records, all 16 truncation bits
-and the crossing_lost flag in the summary, and counted in CROSSINGS_LOST.
-Records that a cut copy never reached are not counted in RUN_CAP_DROPS. The
-crossing is then released. This happens only when the output has stalled the
-event buffer. A crossing whose event summary leaves before the write pointer
-reaches its deadline was copied completely. Every accepted trigger still
-produces one event.
+of a covered crossing from the settle phase after the crossing closes, whether
+or not the event buffer has room, and holds up to four slots read ahead of the
+walk in progress. A crossing is therefore lost only when its slot read is not
+granted before the deadline. It is then marked lost, with no records, all 16
+truncation bits and the crossing_lost flag in the summary, and counted in
+CROSSINGS_LOST. Records that a cut copy never reached are not counted in
+RUN_CAP_DROPS. The crossing is then released. This happens only when the output
+has stalled the event buffer. A crossing whose event summary leaves before the
+write pointer reaches its deadline was copied completely. Every accepted
+trigger still produces one event.
 
 Service words
 ~~~~~~~~~~~~~
