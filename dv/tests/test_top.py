@@ -141,8 +141,6 @@ KNOWN = {
                                          "output flowing",
     ("*", "dense_crossing_latency_492"): "the slot deadline cuts the copy of 128 records of one crossing with the "
                                          "output flowing",
-    ("*", "latency_drop_under_load"): "the slot deadline cuts copies during a latency decrease from 500 with the "
-                                      "output flowing",
     ("*", "deadline_stress"): "the slot deadline cuts a copy of a dense crossing near latency 500 with the output "
                               "flowing",
 }

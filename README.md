@@ -149,10 +149,10 @@ The cluster compressor, with the targets of its specification:
   like the cluster compressor, is not built yet.
 - Copies cut at the slot deadline with the output flowing: near latency 500 the slot deadline ends copies although
   the event credits never run out, and the specification allows such a cut only when the output stalls the event
-  buffer. 128 records of one crossing arrive as 54, 86 and 118 at latencies 500, 496 and 492, and a latency decrease
-  from 500 to 4 under load cuts crossings of 16 records during the slew. The records left out carry their truncation
-  bits. In a random mix of dense crossings at latencies 480 to 500, copies cut at the deadline also leave records past
-  a run cap uncounted in RUN_CAP_DROPS. Five cases of `top_deadline` are expected failures in both builds.
+  buffer. 128 records of one crossing arrive as 54, 86 and 118 at latencies 500, 496 and 492, because one crossing
+  takes longer to walk than the time left before its deadline. The records left out carry their truncation bits. In
+  a random mix of dense crossings at latencies 480 to 500, copies cut at the deadline also leave records past a run
+  cap uncounted in RUN_CAP_DROPS. Four cases of `top_deadline` are expected failures in both builds.
 - Entry invariant: the ghost owner of every bank entry is checked only to 30 cycles from reset (`make formal-entry`),
   because no run of its induction step decided within 18 minutes with any solver tried. The bank's shape and held link
   words are proved unbounded, the reuse of a spliced entry is only covered, and the path from admission to release is
