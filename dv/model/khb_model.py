@@ -568,6 +568,7 @@ class KhbModel:
         self.status_quarantined = 0
         self.provisional = []
         self.provisional_end = -INFINITY
+        self.provisional_edge = []
         self.list_causes = []
         self.repairs = []
         self.passes_monitored = False
@@ -1470,10 +1471,19 @@ class KhbModel:
         pending = self.quarantine_may & ~self.quarantined & ((1 << NUM_BANKS) - 1)
         if not pending:
             return
-        first = max(self.status_read - 1 - LEAVE_REACH, self.provisional_end + 1)
+        end = self.provisional_end
+        edge = self.provisional_edge
+        first = max(self.status_read - 1 - LEAVE_REACH, end)
+
+        # A take can be given after the other inputs of its own cycle, and so after a relax in that cycle.  The
+        # last relaxed cycle is therefore opened again, skipping the take that it already held.
+        def fresh(take):
+            return take.time.cycle > end or all(take is not known for known in edge)
+
         # an event or a count shows a refusal on its own, so no drop bit is loosened for it
-        self.provisional += self._relax_takes(first, cycle, reason="bank may have left service", drop=False)
-        self.provisional_end = max(self.provisional_end, cycle)
+        self.provisional += self._relax_takes(first, cycle, fresh, reason="bank may have left service", drop=False)
+        self.provisional_end = max(end, cycle)
+        self.provisional_edge = [take for take in self.takes[-PHASES:] if take.time.cycle == self.provisional_end]
 
     def _status_seen(self, cycle: int) -> None:
         """Settles the provisional takes from a STATUS read that the testbench has passed on."""

@@ -1071,6 +1071,23 @@ def test_status_in_service_settles_open_takes():
     assert model.errors == []
 
 
+def test_take_given_after_a_refused_read_of_its_cycle():
+    # the read opens the takes up to its own cycle, and the take of that cycle comes in after it
+    model = fresh(latency=500)
+    model.upset(Time(1, 0), "link3", 100, [0, 1])
+    model.apb_read(Time(20, 0), ADDRESS_STATUS)
+    model.send(Time(20, 1), 3, record(1, 20))
+    assert model.apb_read(Time(20, 2), ADDRESS_REFUSED + 12) == Range(0, 0)
+    take = model.take(Time(20, 2), 3)
+    assert model.apb_read(Time(21, 0), ADDRESS_REFUSED + 12) == Range(0, 1)
+    assert take.decision == Decision.EITHER
+    assert model.apb_read(Time(21, 1), ADDRESS_REFUSED + 12) == Range(0, 1)
+    model.bank_quarantined(Time(22, 0), 3, since=Time(20, 0))
+    model.apb_read(Time(22, 0), ADDRESS_STATUS)
+    assert take.decision == Decision.EITHER
+    assert model.errors == []
+
+
 def test_event_before_status_shows_quarantine():
     # latency 4: the record of crossing 20 is missing from its event, and only the next STATUS read tells
     model = fresh(latency=4)
