@@ -173,17 +173,13 @@ PSLVERR with the model.
        for records, triggers and credits sent before ``ready`` rises.
 
 Forty further seeds of the upset mix, twenty in each build, agreed with the
-model. An earlier seed had read REFUSED[3] as 1 where the model expected 0,
-because a bank left service at a free-list pop that only a later STATUS read
-showed. The model now leaves every admission since the last STATUS read open
-while a bank may have left service unseen, and settles them at the next
-STATUS read. ``random_upsets_dogwood`` reproduces that case in the default
-build. The same seed later read REFUSED[13] as 1 where the model expected 0,
-for a record taken in the cycle of an event that had already opened the
-admissions up to that cycle. The testbench gives a take to the model after
-the other inputs of its cycle, so that take was never opened, although its
-bank left service before its decision. The model now opens the last cycle
-again for a take that comes in after it.
+model. A bank can leave service at a free-list pop that only a later STATUS
+read shows, so the model leaves every admission since the last STATUS read
+open while a bank may have left service unseen, and settles them at the next
+STATUS read. The testbench gives a take to the model after the other inputs of
+its cycle, so the model opens the last cycle it settled again for a take that
+comes in after it. ``random_upsets_dogwood`` reproduces both cases in the
+default build.
 
 Coverage
 --------
