@@ -166,11 +166,18 @@ Second review
      - At latency 500 a crossing with 128 records takes longer to copy than
        the time left before the write pointer returns to its slot.
      - serious
-     - The slot deadline applies to every copy. A copy still running when the
-       write pointer comes within four crossings of the slot is ended, the
-       uncopied columns get their truncation bits and the crossing is
-       released.
-     - ``top_review::busy_crossing_before_slot``
+     - Partial. The slot deadline applies to every copy. A copy still running
+       when the write pointer comes within four crossings of the slot is
+       ended, the uncopied columns get their truncation bits and the crossing
+       is released. The reader keeps four slot reads queued ahead of its walk,
+       so a latency decrease under full admission load loses no reader phase.
+       Near latency 500 the deadline still ends copies of dense crossings
+       with the output flowing, which the specification does not allow, and
+       the README lists this as a known issue.
+     - ``top_review::busy_crossing_before_slot``,
+       ``top_deadline::latency_drop_under_load``, and the expected failures
+       ``top_deadline::dense_crossing_latency_500``, ``_496``, ``_492`` and
+       ``top_deadline::deadline_stress``
    * - R2-2
      - Records that passed the open check wait for prefetched entries past the
        settle phase and are appended after the reader took the slot.
