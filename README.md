@@ -185,9 +185,9 @@ The cluster compressor, with the targets of its specification:
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
 
-Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered record, and none
-hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets its truncation
-bit.
+Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered
+record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
+its truncation bit.
 
 Known issues of the cluster compressor:
 
