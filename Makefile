@@ -257,6 +257,28 @@ $(addprefix pnr-,$(PNR_UNITS) $(PNR_CLUSTER)): pnr-%:
 		WORK_HOME=$(abspath $(PNR_DIR)/$*) NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 \
 		|| { tail -n 20 $(PNR_DIR)/$*/flow.log; exit 1; }
 
+# The whole block flat through global routing, outside ci, to time the paths that cross units. A
+# shorter run stops at PNR_TOP_STAGE (place or cts) and is timed on placement parasitics.
+PNR_TOP_STAGE ?= grt
+PNR_TOP_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) KHB_UNIT=top \
+	WORK_HOME=$(abspath $(PNR_DIR)/top) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr-top pnr-top-report
+
+pnr-top: flow-home
+	rm -rf $(PNR_DIR)/top
+	@mkdir -p $(PNR_DIR)/top
+	$(PNR_TOP_FLOW) $(PNR_TOP_STAGE) > $(PNR_DIR)/top/flow.log 2>&1 || { tail -n 20 $(PNR_DIR)/top/flow.log; exit 1; }
+	@if [ "$(PNR_TOP_STAGE)" != grt ]; then \
+		$(PNR_TOP_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/khb_top_slack.tcl) RUN_LOG_NAME_STEM=top_slack \
+			KHB_TOP_STAGE=$(PNR_TOP_STAGE) > $(PNR_DIR)/top/slack.log 2>&1 \
+			|| { tail -n 20 $(PNR_DIR)/top/slack.log; exit 1; }; \
+	fi
+	$(PYTHON) syn/pnr/pnr_report.py --work $(PNR_DIR) --top top
+
+pnr-top-report:
+	$(PYTHON) syn/pnr/pnr_report.py --work $(PNR_DIR) --top top
+
 .PHONY: flow-home
 flow-home:
 	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "set FLOW_HOME to the flow folder of OpenROAD-flow-scripts"; exit 1; }

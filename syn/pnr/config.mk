@@ -9,6 +9,11 @@ ifneq ($(filter $(KHB_UNIT),$(KHB_FLAT_UNITS)),)
 export DESIGN_NAME = khb_$(KHB_UNIT)_flat
 KHB_LIST := rtl/khb.f
 KHB_WRAPPER := $(KHB_ROOT)/syn/pnr/$(DESIGN_NAME).sv
+else ifeq ($(KHB_UNIT),top)
+# the whole hit buffer, flat, so that the paths across units are timed
+export DESIGN_NAME = khb_top
+KHB_LIST := rtl/khb.f
+KHB_WRAPPER :=
 else ifeq ($(KHB_UNIT),cluster)
 # the compressor is laid out whole in its default build, and its ports are flat already
 export DESIGN_NAME = khb_cluster_top
@@ -25,6 +30,12 @@ export FLOW_VARIANT = $(KHB_UNIT)
 export VERILOG_FILES = $(addprefix $(KHB_ROOT)/,$(shell cat $(KHB_ROOT)/$(KHB_LIST))) $(KHB_WRAPPER)
 export VERILOG_DEFINES = -D KHB_FAKERAM
 export SDC_FILE = $(KHB_ROOT)/syn/pnr/khb_pnr.sdc
+
+# the whole block keeps the port budget of khb.sdc and adds the drive and load of its ports
+ifeq ($(KHB_UNIT),top)
+export SDC_FILE = $(KHB_ROOT)/syn/pnr/khb_top_pnr.sdc
+export KHB_ROOT
+endif
 
 # the whole matcher fits one layout only with a shorter trigger queue
 ifeq ($(KHB_UNIT),matcher)
@@ -65,3 +76,8 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # per-corner slack after the final report
 export POST_FINAL_REPORT_TCL = $(KHB_ROOT)/syn/pnr/khb_corner_slack.tcl
+
+# slack of the whole block and its paths across units, on the parasitics of global routing
+ifeq ($(KHB_UNIT),top)
+export POST_GLOBAL_ROUTE_TCL = $(KHB_ROOT)/syn/pnr/khb_top_slack.tcl
+endif

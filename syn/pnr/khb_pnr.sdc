@@ -8,10 +8,11 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # port budget
-# Every port of a unit meets a register in a neighbouring unit of khb_top, or outside the block
-# at the top. That register, its logic and the route to this unit are given one third of the
-# period at the slow corner, the same as the top-level budget in khb.sdc, so a path between a
-# port and a register of the unit keeps two thirds and a path from port to port one third.
+# The far side of every port is given one third of the period at the slow corner, the same as
+# the top-level budget in khb.sdc, so a path between a port and a register of the unit keeps two
+# thirds and a path from port to port one third. This times the paths of the unit alone. Several
+# paths cross three or four units with no register between them, and only the flat layout of
+# khb_top (KHB_UNIT=top) times those.
 set port_max 1040
 
 # The fastest neighbouring register (DFFHQN at the fast corner) switches about 34 ps after the
