@@ -19,26 +19,22 @@ if {[ord::get_db_block] eq "NULL"} {
 
 # unit of a path end
 # Flat synthesis keeps the hierarchy only in the names of registers and macros, so a path is
-# named by the units of its two ends. Ports of the block count as the unit "port".
+# named by the units of its two ends, as laid out by make pnr. A port of the block counts as the
+# unit "port", and a register that the flow named itself as "unnamed".
 proc khb_unit {pin} {
   set name [get_full_name [$pin instance]]
   if {$name eq ""} {
     return port
   }
   set parts [split $name .]
-  set first [lindex $parts 0]
-  if {[regexp {^g_bank\[(\d+)\]$} $first -> bank]} {
+  if {[regexp {^g_bank\[(\d+)\]$} [lindex $parts 0] -> bank]} {
     return bank$bank
   }
   set units [lsearch -all -inline -glob $parts u_*]
   if {$units eq ""} {
-    return top
+    return unnamed
   }
-  set unit [string range [lindex $units 0] 2 end]
-  if {$unit eq "matcher" && [llength $units] > 1} {
-    append unit . [string range [lindex $units 1] 2 end]
-  }
-  return $unit
+  return [string range [lindex $units 0] 2 end]
 }
 
 set report_dir $::env(REPORTS_DIR)
@@ -55,7 +51,8 @@ foreach corner $::env(CORNERS) {
 }
 
 # worst path of every endpoint, grouped by the units of its ends
-# The five worst groups across units of each corner and check are reported in full.
+# The worst path of the five worst groups across units of each corner and check is reported in
+# full. A path from port to port crosses the block, so it counts as across units.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set groups [dict create]
@@ -80,7 +77,8 @@ foreach corner $::env(CORNERS) {
       set group [dict get $groups $key]
       puts $slack_file [format "group %s %s %s %s %d %.1f %s %s" $corner $check {*}$key \
         [dict get $group count] [dict get $group slack] [dict get $group start] [dict get $group end]]
-      if {[lindex $key 0] ne [lindex $key 1] && $reported < 5} {
+      set across [expr {[lindex $key 0] ne [lindex $key 1] || [lindex $key 0] eq "port"}]
+      if {$across && $reported < 5} {
         sta::redirect_file_append_begin $paths_name
         puts "$corner $check, [lindex $key 0] to [lindex $key 1]"
         sta::report_path_ends [list [dict get $group path]]

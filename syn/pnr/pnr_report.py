@@ -142,7 +142,8 @@ def top_main(work, name, count):
     lines.append(f"{'corner':<8}{'check':<7}{'from':<16}{'to':<16}{'endpoints':>10}{'slack':>10}  worst path")
     for corner in CORNERS:
         for check in ("setup", "hold"):
-            across = [group for group in groups if group[:2] == (corner, check) and group[2] != group[3]]
+            across = [group for group in groups
+                      if group[:2] == (corner, check) and (group[2] != group[3] or group[2] == "port")]
             for group in sorted(across, key=lambda group: group[5])[:count]:
                 lines.append(f"{corner:<8}{check:<7}{group[2]:<16}{group[3]:<16}{group[4]:>10}{group[5]:>10.1f}"
                              f"  {group[6]} -> {group[7]}")
