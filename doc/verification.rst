@@ -1657,7 +1657,9 @@ Place and route
 
 ``make pnr`` lays out the block with the stock OpenROAD flow for ASAP7, one
 unit at a time, and ``syn/pnr/pnr_report.py`` then reads the reports of every
-run and prints one table. ``make pnr UNITS="bank index"`` runs a subset, and
+run and prints one table. The unit layouts sign off the paths of each unit.
+``make pnr-top`` places the whole block flat and times the paths that cross
+units (Whole block, below). ``make pnr UNITS="bank index"`` runs a subset, and
 ``make pnr-report`` prints the table again. Every unit runs from the same
 ``syn/pnr/config.mk`` and ``syn/pnr/khb_pnr.sdc``, and the make variable
 ``KHB_UNIT`` selects the unit. The full design has 118,662 cells after
@@ -1708,9 +1710,9 @@ matcher into an event RAM macro ended 8.2 ps short of hold at BC. The
 macro's clock pin sees the edge 13 ps after the register's, and the fake
 macro's typical liberty asks for 50 ps of hold.
 
-Every port of a unit meets a register of a neighbouring unit in ``khb_top``,
-or a register outside the block. The port budgets follow one rule for every
-unit and every port, with separate minimum and maximum delays.
+The port budgets of the unit layouts follow one rule for every unit and
+every port, with separate minimum and maximum delays. The far side of a port
+is given one third of the period, whatever drives or receives it there.
 
 .. list-table::
    :header-rows: 1
@@ -1721,7 +1723,7 @@ unit and every port, with separate minimum and maximum delays.
      - reason
    * - input and output, maximum
      - 1,040 ps
-     - The neighbouring register, its logic and the route get one third of
+     - The logic and route on the far side of the port get one third of
        the period at the slow corner, as at the top level in
        ``syn/khb.sdc``. A path between a port and a register of the unit keeps
        two thirds of the period and a path from port to port one third.
@@ -1741,6 +1743,138 @@ about the same insertion delay. Counted from the clock port, the insertion
 delay would be charged to every hold check on an input, which asks for a
 chain of hold buffers on every input path, and credited to every setup check
 on an input. There is no timing exception in the SDC.
+
+These budgets do not bound a path that crosses units with no register
+between them, because each unit layout charges it only the share of its own
+unit. Several such paths cross three or four units. The registers of the
+ingress arbiter drive ``record_bus`` without a register, admission turns it
+into ``index_bus.read_request`` and ``read_slot`` in the same cycle, and the
+crossing index grants the read combinationally before it registers the slot.
+A bank drives ``read_ready`` combinationally from ``splice_valid``, and the
+round robin of the crossing reader turns the ``read_ready`` of every bank into
+the ``read_valid`` of the banks, which drives their RAM pins. Three unit
+budgets together allow about 5,065 ps on such a path, which must fit in
+3,125 ps. The flat layout of the whole block times these paths.
+
+Whole block
+~~~~~~~~~~~
+
+``make pnr-top`` takes ``khb_top`` in its default build (``TRIPLICATE=1``,
+``SCRUBBER=1``) flat and at full size through the flow's synthesis,
+floorplan, placement, clock-tree synthesis and global routing. It runs from
+the same ``syn/pnr/config.mk`` with ``KHB_UNIT=top``, with the same macros,
+halo, utilization, corners and hold margin as the units, and takes its
+results to ``build/pnr/top/``. The SDC ``syn/pnr/khb_top_pnr.sdc`` reads the
+port budget of the block from ``syn/khb.sdc``, adds the clock uncertainty of
+the unit layouts, and gives every port a driver and a load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - port
+     - value
+     - reason
+   * - every input but ``clk``
+     - driven by ``BUFx2_ASAP7_75t_R``
+     - The neighbouring blocks are not laid out. This is the driver that the
+       flow's synthesis assumes for ASAP7, and an ideal driver would hide
+       the slew of the inputs with a large fanout (``rst_n``, the column
+       records).
+   * - every output
+     - 3.898 fF
+     - The load that the flow's synthesis assumes for ASAP7.
+
+After global routing the flow sources ``syn/pnr/khb_top_slack.tcl``, which
+reports the worst setup and hold slack at WC and BC on the parasitics
+estimated from the global routes. It then takes the worst path to every
+endpoint and groups the paths by the units of their start and end points (a
+port of the block counts as the unit ``port``), and it reports the worst path
+of the five worst groups across units of each corner and check in full
+(``khb_top_slack.rpt`` and ``khb_top_paths.rpt`` in the reports folder).
+Flat synthesis keeps the hierarchy only in the names of registers and
+macros, so a group names the units at the two ends of its paths and not the
+units in between. ``syn/pnr/pnr_report.py --top top`` prints the slack and
+the worst groups across units (``make pnr-top-report`` prints them again). It
+fails on negative slack at either corner and on a report that is missing or
+cannot be parsed. ``PNR_TOP_STAGE=cts`` stops the run after clock-tree
+synthesis and times it on the parasitics estimated from the placement.
+
+The flat run is not routed in detail, so it gives no DRC count, and its
+parasitics are estimated, not extracted. The unit layouts remain the routed
+sign-off of the paths inside each unit.
+
+``make pnr-top`` ran on the RTL that ships and reached global routing.
+The flow's synthesis gave 128,454 cells, among them the 63 macros
+(32 ``fakeram_256x64`` and 31 ``fakeregfile_128x64``), on a die of
+348.6 um x 348.6 um.
+Slack in ps on the parasitics of global routing:
+
+====== ======= ======
+corner setup   hold
+====== ======= ======
+WC     -71.7   55.1
+BC     467.0   25.1
+====== ======= ======
+
+The run fails at WC setup on the APB read path, from ``paddr`` through the
+register decode and readback to ``prdata`` (24 endpoints, ``paddr[11]`` to
+``prdata[0]`` the worst). This path runs from port to port, so ``syn/khb.sdc``
+leaves it one third of the period, and the flow's repair after clock-tree
+synthesis and after global routing could not close it. No other group has a
+negative slack at either corner. The worst groups across units at WC setup
+are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 12 10 50
+
+   * - start unit
+     - end unit
+     - endpoints
+     - slack (ps)
+     - worst path
+   * - port
+     - port
+     - 24
+     - -71.7
+     - ``paddr[11]`` to ``prdata[0]``
+   * - ingress
+     - index
+     - 254
+     - 5.7
+     - ``u_arbiter.pointer[1]`` to the read address of a list RAM macro
+   * - bank 2
+     - bank 1
+     - 603
+     - 52.6
+     - a free-list tail register to the write data of a data RAM macro
+   * - bank 2
+     - bank 3
+     - 562
+     - 223.2
+     - the same register to another data RAM
+   * - bank 2
+     - bank 0
+     - 580
+     - 344.7
+     - the same register to another data RAM
+   * - index
+     - admission
+     - 639
+     - 381.5
+     - ``stage3_client[1]`` to a register of admission
+
+The worst path from the ingress to the index runs from the round-robin
+pointer of the ingress arbiter to a read address of a list RAM of the index,
+the two ends of the chain through admission described above. It arrives at
+3,523 ps, with 721 ps of clock insertion delay at WC. The worst group with
+both ends in one unit, from a free-list register of bank 2 to the write data
+of its own data RAM, keeps 8.1 ps. At BC the APB read path keeps 467.0 ps of
+setup slack and every other group across units more than 1,300 ps. Hold
+keeps at least 25.1 ps, the margin of the hold repair, and its worst groups
+across units run from the scrubber and admission into the count RAM of the
+index.
 
 Results
 ~~~~~~~
@@ -1795,6 +1929,9 @@ minutes in its second layout beside synthesis, gate-level runs and tests.
 Admission at the RTL that ships took 63 minutes on eight cores beside a CI
 run. The
 timebase, output, service and release took 6 to 9 minutes each.
+``make pnr-top`` took 70 minutes on six cores beside other work (synthesis
+8 minutes, floorplan and macro placement 6, placement 19, clock-tree
+synthesis 11 and global routing 23), with a peak of 4.5 GB.
 
 CI run time
 -----------
