@@ -93,6 +93,7 @@ cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is 
 | `make synth`, `make timing` | ASAP7 synthesis of both builds, three-copy check, OpenSTA before placement | no |
 | `make gate` | default and lite netlists in Icarus from X, three cases each (`make gate-sim` reruns the simulations) | no |
 | `make pnr` | OpenROAD layout unit by unit and its result table (`make pnr-report`) | no |
+| `make pnr-top` | the whole block flat through global routing, slack at WC and BC and the worst paths across units (`make pnr-top-report`) | no |
 | `make synth-cluster`, `make timing-cluster` | the same for the compressor | no |
 | `make gate-cluster` | the compressor's netlists in Icarus from X, reset and traffic (`make gate-sim-cluster` reruns them) | no |
 | `make pnr-cluster` | OpenROAD layout of the whole compressor | no |
@@ -101,8 +102,9 @@ Synthesis, timing, gate level and layout belong to the release sign-off and take
 out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 118,662 cells, so
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
-(`KHB_LAYOUT_SIZE`, set only by the layout configuration). Port budgets give the neighbouring register one third of
-the period. The compressor has 50,113 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
+(`KHB_LAYOUT_SIZE`, set only by the layout configuration). The unit layouts give the far side of every port one third
+of the period, which does not bound the paths that cross several units without a register, so `make pnr-top` places
+the whole block flat at full size and times it after global routing. The compressor has 50,113 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
 instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the layout configuration). `doc/verification.rst` and
 `doc/cluster_verification.rst` give the detail of every result below.
 
@@ -124,6 +126,7 @@ instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the layout configuration).
 | clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
 | layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +36.2 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
+| layout of the whole block, 320 MHz | flat through global routing, 128,454 cells, setup -71.7 ps at WC on the APB read path from `paddr` to `prdata`, +5.7 ps on the worst path across units (ingress to index), hold +55.1 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
 
 The cluster compressor, with the targets of its specification:
 
@@ -170,6 +173,9 @@ The cluster compressor, with the targets of its specification:
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
+- APB read path: in the flat layout (`make pnr-top`) the combinational path from `paddr` to `prdata` misses setup at
+  WC by 71.7 ps on global-routing parasitics, against the third of the period that `syn/khb.sdc` leaves a path from
+  port to port, so `make pnr-top` fails. The flat layout is not routed in detail.
 
 None of these issues corrupts a delivered record or hangs the block. A record that is lost is counted in LATE or
 REFUSED, and a refused record also sets its truncation bit.
