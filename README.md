@@ -104,9 +104,10 @@ out of CI, and so does `make formal-entry`, which would add about ten minutes to
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). The unit layouts give the far side of every port one third
 of the period, which does not bound the paths that cross several units without a register, so `make pnr-top` places
-the whole block flat at full size and times it after global routing. The compressor has 50,113 cells, so `make pnr-cluster` lays it out whole with contexts of 32 records
-instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the layout configuration). `doc/verification.rst` and
-`doc/cluster_verification.rst` give the detail of every result below.
+the whole block flat at full size and times it after global routing. The compressor has 50,113 cells, so `make pnr-
+cluster` lays it out whole with contexts of 32 records instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the
+layout configuration). `doc/verification.rst` and `doc/cluster_verification.rst` give the detail of every result
+below.
 
 ## Measured results
 
@@ -190,6 +191,9 @@ The cluster compressor, with the targets of its specification:
 - APB read path: in the flat layout (`make pnr-top`) the combinational path from `paddr` to `prdata` misses setup at
   WC by 71.7 ps on global-routing parasitics, against the third of the period that `syn/khb.sdc` leaves a path from
   port to port, so `make pnr-top` fails. The flat layout is not routed in detail.
+- Layout at the RTL that ships: the unit layouts (`make pnr`) and the flat layout (`make pnr-top`) ran before the
+  crossing reader gained its queue of four slot reads, about 1,000 flip-flops in the matcher. Neither, nor `make synth`,
+  `make timing` or `make gate`, has run on the reader that ships.
 
 Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered
 record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
