@@ -1812,7 +1812,9 @@ The flat run is not routed in detail, so it gives no DRC count, and its
 parasitics are estimated, not extracted. The unit layouts remain the routed
 sign-off of the paths inside each unit.
 
-``make pnr-top`` ran on the RTL that ships and reached global routing.
+``make pnr-top`` ran on the RTL before the crossing reader gained its queue
+of slot reads, and reached global routing. It has not run on the reader that
+ships.
 The flow's synthesis gave 128,454 cells, among them the 63 macros
 (32 ``fakeram_256x64`` and 31 ``fakeregfile_128x64``), on a die of
 348.6 um x 348.6 um.
