@@ -1619,7 +1619,8 @@ that holds the word, which is found by decoding the four data RAMs. Its
 bank's CORRECTED counter must count it.
 
 Both netlists pass every case. The figures below come from ``make synth``
-and ``make gate-sim`` run on the RTL that ships.
+and ``make gate-sim`` run on the RTL before the crossing reader gained its
+queue of slot reads. They have not run on the reader that ships.
 
 ============= ========= ================ ============================ ==========================
 build         cells     ``ready`` rises  ``traffic``                  ``traffic_mix``
@@ -1891,7 +1892,8 @@ Results
 
 ``make pnr`` gave the following. Cells are counted after the flow's synthesis
 (macros included), with the area of the placed instances, and slack in ps.
-Every layout used the RTL that ships. The timebase, output and service
+Every layout used the RTL before the crossing reader gained its queue of
+slot reads, which changes the matcher only. The timebase, output and service
 layouts come from an earlier run, and their RTL has not changed since. Only
 admission and the matcher ran with the hold margin, and the other units
 passed without it.
@@ -1936,7 +1938,7 @@ work running beside them, the ingress took about 66 minutes, the bank 44 and
 the registers 48, and the scrubber 31 beside admission. The matcher took 88
 minutes on eight cores, alone among the layouts but beside a CI run, and 129
 minutes in its second layout beside synthesis, gate-level runs and tests.
-Admission at the RTL that ships took 63 minutes on eight cores beside a CI
+Admission at its present RTL took 63 minutes on eight cores beside a CI
 run. The
 timebase, output, service and release took 6 to 9 minutes each.
 ``make pnr-top`` took 70 minutes on six cores beside other work (synthesis
