@@ -1981,7 +1981,7 @@ The longest proof, ``entry_scrub``, took 374 s of that. Of the 63 mutants, 57
 were killed, and the other six are those of ``dv/mutants/waived.tsv`` (M19,
 waived by reasoning, and five proved equivalent by eqy, M63 on the finder
 before its last two changes). Of the 708 tests, 688 passed and 20 are the
-expected failures that the README lists.  The coverage step of that run
-failed on two stale exclusion lines of ``khb_pkg``, which moved by one line
+expected failures that the README lists. The coverage step of that run
+failed on the exclusion lines of ``khb_pkg``, which moved by one line
 when the slot queue depth was added. With the lines moved, ``make
 coverage-report`` on the data of the same run passes.
