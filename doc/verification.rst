@@ -1813,24 +1813,21 @@ The flat run is not routed in detail, so it gives no DRC count, and its
 parasitics are estimated, not extracted. The unit layouts remain the routed
 sign-off of the paths inside each unit.
 
-``make pnr-top`` ran on the RTL before the crossing reader gained its queue
-of slot reads, and reached global routing. It has not run on the reader that
-ships.
-The flow's synthesis gave 128,454 cells, among them the 63 macros
+``make pnr-top`` ran on the RTL that ships and reached global routing. The
+flow's synthesis gave 131,530 cells, among them the 63 macros
 (32 ``fakeram_256x64`` and 31 ``fakeregfile_128x64``), on a die of
-348.6 um x 348.6 um.
-Slack in ps on the parasitics of global routing:
+350.0 um x 350.0 um. Slack in ps on the parasitics of global routing:
 
 ====== ======= ======
 corner setup   hold
 ====== ======= ======
-WC     -71.7   55.1
-BC     467.0   25.1
+WC     -138.3  60.2
+BC     437.7   25.1
 ====== ======= ======
 
 The run fails at WC setup on the APB read path, from ``paddr`` through the
 register decode and readback to ``prdata`` (24 endpoints, ``paddr[11]`` to
-``prdata[0]`` the worst). This path runs from port to port, so ``syn/khb.sdc``
+``prdata[15]`` the worst). This path runs from port to port, so ``syn/khb.sdc``
 leaves it one third of the period, and the flow's repair after clock-tree
 synthesis and after global routing could not close it. No other group has a
 negative slack at either corner. The worst groups across units at WC setup
@@ -1848,44 +1845,39 @@ are these:
    * - port
      - port
      - 24
-     - -71.7
-     - ``paddr[11]`` to ``prdata[0]``
+     - -138.3
+     - ``paddr[11]`` to ``prdata[15]``
    * - ingress
      - index
      - 254
-     - 5.7
-     - ``u_arbiter.pointer[1]`` to the read address of a list RAM macro
-   * - bank 2
-     - bank 1
-     - 603
-     - 52.6
-     - a free-list tail register to the write data of a data RAM macro
+     - 10.6
+     - the count of a column FIFO to the read enable of a list RAM macro
+   * - ingress
+     - matcher
+     - 21
+     - 384.5
+     - the same register to ``fetch_run`` of the crossing reader
    * - bank 2
      - bank 3
-     - 562
-     - 223.2
-     - the same register to another data RAM
+     - 589
+     - 402.2
+     - a free-list head register to the write data of a link RAM macro
    * - bank 2
      - bank 0
-     - 580
-     - 344.7
-     - the same register to another data RAM
-   * - index
-     - admission
-     - 639
-     - 381.5
-     - ``stage3_client[1]`` to a register of admission
+     - 555
+     - 443.1
+     - the same register to the write data of a data RAM macro
 
-The worst path from the ingress to the index runs from the round-robin
-pointer of the ingress arbiter to a read address of a list RAM of the index,
-the two ends of the chain through admission described above. It arrives at
-3,523 ps, with 721 ps of clock insertion delay at WC. The worst group with
-both ends in one unit, from a free-list register of bank 2 to the write data
-of its own data RAM, keeps 8.1 ps. At BC the APB read path keeps 467.0 ps of
-setup slack and every other group across units more than 1,300 ps. Hold
-keeps at least 25.1 ps, the margin of the hold repair, and its worst groups
-across units run from the scrubber and admission into the count RAM of the
-index.
+The worst path from the ingress to the index is the chain through admission
+described above, from a column FIFO of the ingress to a list RAM of the index.
+The worst group with both ends in one unit, from the usage counters of
+admission to its shared count, keeps 263.8 ps. At BC the APB read path keeps
+437.7 ps of setup slack and every group across units more than 1,500 ps. Hold
+keeps at least 25.1 ps, the margin of the hold repair.
+
+An earlier run on the RTL before the crossing reader gained its queue of slot
+reads gave WC setup -71.7 ps on the same APB read path and +5.7 ps on the
+worst path across units, also from the ingress to the index.
 
 Results
 ~~~~~~~
@@ -1943,7 +1935,8 @@ run. The
 timebase, output, service and release took 6 to 9 minutes each.
 ``make pnr-top`` took 70 minutes on six cores beside other work (synthesis
 8 minutes, floorplan and macro placement 6, placement 19, clock-tree
-synthesis 11 and global routing 23), with a peak of 4.5 GB.
+synthesis 11 and global routing 23), with a peak of 4.5 GB, and 79 minutes on
+four cores on the RTL that ships, beside a CI run for its first half hour.
 
 CI run time
 -----------

@@ -104,8 +104,8 @@ out of CI, and so does `make formal-entry`, which would add about ten minutes to
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). The unit layouts give the far side of every port one third
 of the period, which does not bound the paths that cross several units without a register, so `make pnr-top` places
-the whole block flat at full size and times it after global routing. The compressor has 50,113 cells, so `make pnr-
-cluster` lays it out whole with contexts of 32 records instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the
+the whole block flat at full size and times it after global routing. The compressor has 50,113 cells, so `make
+pnr-cluster` lays it out whole with contexts of 32 records instead of 64 (`KHB_CLUSTER_LAYOUT_SIZE`, set only by the
 layout configuration). `doc/verification.rst` and `doc/cluster_verification.rst` give the detail of every result
 below.
 
@@ -127,7 +127,7 @@ below.
 | clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
 | layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +36.2 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
-| layout of the whole block, 320 MHz | flat through global routing, 128,454 cells, setup -71.7 ps at WC on the APB read path from `paddr` to `prdata`, +5.7 ps on the worst path across units (ingress to index), hold +55.1 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
+| layout of the whole block, 320 MHz | flat through global routing, 131,530 cells, setup -138.3 ps at WC on the APB read path from `paddr` to `prdata`, +10.6 ps on the worst path across units (ingress to index), hold +60.2 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
 
 The cluster compressor, with the targets of its specification:
 
@@ -189,11 +189,11 @@ The cluster compressor, with the targets of its specification:
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
 - APB read path: in the flat layout (`make pnr-top`) the combinational path from `paddr` to `prdata` misses setup at
-  WC by 71.7 ps on global-routing parasitics, against the third of the period that `syn/khb.sdc` leaves a path from
+  WC by 138.3 ps on global-routing parasitics, against the third of the period that `syn/khb.sdc` leaves a path from
   port to port, so `make pnr-top` fails. The flat layout is not routed in detail.
-- Layout at the RTL that ships: the unit layouts (`make pnr`) and the flat layout (`make pnr-top`) ran before the
-  crossing reader gained its queue of four slot reads, about 1,000 flip-flops in the matcher. Neither, nor `make synth`,
-  `make timing` or `make gate`, has run on the reader that ships.
+- Layout at the RTL that ships: the unit layouts (`make pnr`), `make synth`, `make timing` and `make gate` ran before
+  the crossing reader gained its queue of four slot reads, about 1,000 flip-flops in the matcher, and have not run on
+  the reader that ships. Only the flat layout (`make pnr-top`) has.
 
 Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered
 record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
