@@ -1439,6 +1439,12 @@ class KhbModel:
             return None if bound == INFINITY else bound + EXPIRY_DELAY
         return None
 
+    def _may_cut(self, event, crossing: int) -> bool:
+        """A copy of the crossing may be cut when the event's summary leaves after its slot deadline, unless the
+        test states that the output never stalls."""
+        return (not self.output_flows and event.summary_time is not None
+                and event.summary_time > (crossing + SLOT_DEADLINE) * PHASES)
+
     def _relax_takes(self, first: int, last: int, chosen=None, reason="bank left service", drop=True) -> list:
         relaxed = []
         for take in reversed(self.takes):
@@ -2133,7 +2139,7 @@ class KhbModel:
                 must = may = ALL_COLUMNS
             must |= slot.drop_must
             may |= slot.drop_must | slot.drop_may
-            cut = not self.output_flows and event.summary_time > (crossing + SLOT_DEADLINE) * PHASES
+            cut = self._may_cut(event, crossing)
             cap = self._cap_range(slot)
             observed = _multiset(groups[index])
             certain = _multiset(slot.records)
@@ -2241,8 +2247,7 @@ class KhbModel:
                 expected.cap.append(self._cap_range(slot))
                 expected.truncated_must |= slot.drop_must
                 expected.truncated_may |= slot.drop_must | slot.drop_may
-                deadline = (crossing + SLOT_DEADLINE) * PHASES
-                if not self.output_flows and event.summary_time is not None and event.summary_time > deadline:
+                if self._may_cut(event, crossing):
                     expected.may_cut.append(index)
             result.append(expected)
         return result
