@@ -1001,7 +1001,9 @@ class KhbModel:
             self.config_values.append(self.shadow)
 
     def apb_read(self, time, address: int):
-        """Expected PRDATA of a read completed in ``time``, or None for PSLVERR.
+        """Expected PRDATA of a read whose first access cycle is ``time``, or None for PSLVERR.
+
+        The value is taken before any count of that cycle, and the read completes one cycle later.
 
         The result supports ``value in result``: a ``Range`` for counters
         and plain registers, a frozenset of allowed values for STATUS.  A
@@ -2285,7 +2287,7 @@ class KhbModel:
         return result
 
     def counter(self, address: int, time) -> Range:
-        """Allowed value of the counter at ``address`` when read in ``time``."""
+        """Allowed value of the counter at ``address`` for a read whose first access cycle is ``time``."""
         cycle = as_cycle(time)
         if address == ADDRESS_CREDIT_ERRORS:
             return self._credit_errors(cycle)

@@ -5,6 +5,8 @@ from cocotb.triggers import Event
 
 from bench import Component, Port
 
+ADDRESS_READBACK = 0x020
+
 
 @dataclass
 class Access:
@@ -13,11 +15,17 @@ class Access:
     data: int = 0
     not_before: int = 0
     start_cycle: int | None = None
+    access_cycle: int | None = None
     complete_cycle: int | None = None
     read_data: int | None = None
     error: bool | None = None
     wait_cycles: int = 0
     done: Event | None = None
+
+    # a read takes its value and response in its first access cycle, a write in the cycle it completes
+    @property
+    def value_cycle(self):
+        return self.complete_cycle if self.write else self.access_cycle
 
 
 class ApbDriver(Component):
@@ -88,18 +96,36 @@ class ApbDriver(Component):
 
     def sample(self):
         bench = self.bench
+        ready = int(self.dut.pready.value)
         if bench.in_reset:
-            if int(self.dut.pready.value):
+            if ready:
                 bench.fail("pready high while rst_n is low")
             return
         if self.state != self.ACCESS:
             return
         access = self.current
-        if not int(self.dut.pready.value):
+        first = access.access_cycle is None
+        if first:
+            access.access_cycle = bench.cycle
+
+        # one wait state for every read
+        if not access.write:
+            if first:
+                if ready:
+                    bench.fail(f"read of {access.address:#05x} completed in its first access cycle")
+                return
+            if not ready:
+                bench.fail(f"PREADY low in the second access cycle of a read of {access.address:#05x}")
+
+        # only a READBACK write may wait
+        elif not ready:
+            if access.address != ADDRESS_READBACK:
+                bench.fail(f"PREADY low for a write to {access.address:#05x}")
             access.wait_cycles += 1
             if access.wait_cycles > self.wait_limit:
                 bench.fail(f"PREADY low for {access.wait_cycles} cycles at address {access.address:#05x}")
             return
+
         access.complete_cycle = bench.cycle
         access.error = bool(int(self.dut.pslverr.value))
         if not access.write:

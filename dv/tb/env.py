@@ -284,7 +284,7 @@ class Environment:
                 self.timeline.latency_write(time, access.data)
             if access.address == ADDRESS_WINDOW:
                 self.timeline.window_write(time, access.data)
-        self.post(access.complete_cycle, self._model_apb, access)
+        self.post(access.value_cycle, self._model_apb, access)
 
     def _model_apb(self, time, access):
         if access.write:
@@ -492,7 +492,7 @@ class Environment:
             if access.complete_cycle is None or access.error:
                 self._collect([f"{COUNTER_NAMES[address]} read at the end failed"])
                 continue
-            expected = self.model.counter(address, self.now(access.complete_cycle))
+            expected = self.model.counter(address, self.now(access.value_cycle))
             if expected.exact or not exact:
                 continue
             reason = self.unpredictable.get(address)

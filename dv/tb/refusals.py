@@ -6,9 +6,9 @@ ADDRESS_REFUSED = 0x080
 class RefusalPoller:
     """Reads REFUSED[c] back to back while traffic runs.
 
-    Every read is compared with the model by the environment. A read three
-    or four cycles after a take may or may not include it, so some reads
-    are checked against a range of two values.
+    Every read is compared with the model by the environment. A read whose
+    first access cycle is three or four cycles after a take may or may not
+    include it, so some reads are checked against a range of two values.
     """
 
     def __init__(self, env, column):
@@ -32,5 +32,5 @@ class RefusalPoller:
             if access.complete_cycle is None or env.model is None:
                 return
             self.reads += 1
-            if env.model.counter(self.address, env.now(access.complete_cycle)).exact:
+            if env.model.counter(self.address, env.now(access.value_cycle)).exact:
                 self.exact += 1

@@ -312,7 +312,7 @@ async def reset_during_rebuild(dut):
     bench = env.bench
     bank = await quarantine_one_bank(env, background, latency)
 
-    # reset a few hundred cycles into the relink sweep, with an access that completes in the first cycle after it
+    # reset a few hundred cycles into the relink sweep, with a read whose first access cycle is the first after it
     await bench.wait_until(lambda: env.model.restore_window(bank)[0] is not None, (latency + 16) * PHASES,
                            "expiry pointer past the quarantine")
     sweep_start = env.model.restore_window(bank)[0] - BANK_DEPTH
@@ -323,8 +323,9 @@ async def reset_during_rebuild(dut):
     await bench.wait_until(lambda: bench.in_reset and bench.reset_remaining == 1, 20, "next to last reset cycle")
     first_access = env.apb.submit(False, ADDRESS_STATUS, not_before=bench.cycle)
     await bench.cycles(3)
-    bench.check(first_access.complete_cycle == bench.origin,
-                f"STATUS read completed in cycle {first_access.complete_cycle}, reset ended in {bench.origin}")
+    bench.check(first_access.access_cycle == bench.origin and first_access.complete_cycle == bench.origin + 1,
+                f"STATUS read in access cycles {first_access.access_cycle} to {first_access.complete_cycle}, "
+                f"reset ended in {bench.origin}")
     bench.check(first_access.read_data >> 4 & 0xF == 0, f"STATUS {first_access.read_data:#x} after reset")
     await bench.wait_ready(4000)
     status = (await env.read(ADDRESS_STATUS)).read_data

@@ -309,7 +309,7 @@ class CreditSpells:
 
 
 class ReadyCheck:
-    """PREADY is low only for a READBACK write that finds the reply queue full.
+    """Outside the wait state of a read, PREADY is low only for a READBACK write that finds the reply queue full.
 
     A waiting write must see at least four replies queued and not yet on the link, counted from the
     READBACK writes that completed without PSLVERR.
@@ -427,7 +427,7 @@ class RegisterTraffic:
             self.done[action.__name__.lstrip("_")] += 1
             await action()
 
-    # an access set up in the last reset cycle completes in the first cycle after it
+    # a write set up in the last reset cycle completes in the first cycle after it, and a read in the second
     async def _around_reset(self):
         env = self.env
         bench = env.bench
@@ -437,7 +437,8 @@ class RegisterTraffic:
                 access = await env.read(self.rng.choice(READABLE), not_before=bench.cycle)
             else:
                 access = await env.write(ADDRESS_LATENCY, self.latency_value(), not_before=bench.cycle)
-            bench.check(access.complete_cycle == bench.origin,
+            expected = bench.origin if access.write else bench.origin + 1
+            bench.check(access.complete_cycle == expected,
                         f"APB access set up in the last reset cycle completed in cycle {access.complete_cycle}, "
                         f"the first cycle after reset is {bench.origin}")
             self.first_cycle.append(access)

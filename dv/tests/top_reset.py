@@ -99,8 +99,9 @@ async def ports_at_ready_rise(dut):
     status = env.apb.submit(False, ADDRESS_STATUS, not_before=predicted - 1)
     await bench.wait_until(lambda: status.complete_cycle is not None, 2 * RISE_LEAD + 8, "STATUS read")
     bench.check(bench.ready_rise == predicted, f"ready rose in cycle {bench.ready_rise}, expected {predicted}")
-    bench.check(status.complete_cycle == predicted,
-                f"STATUS read completed in cycle {status.complete_cycle}, ready rose in {predicted}")
+    bench.check(status.access_cycle == predicted and status.complete_cycle == predicted + 1,
+                f"STATUS read in access cycles {status.access_cycle} to {status.complete_cycle}, ready rose in "
+                f"{predicted}")
     at_rise = [fired for fired in env.triggers.fired if fired.cycle == predicted]
     bench.check(len(at_rise) == 1, f"{len(at_rise)} triggers in the first cycle with ready high")
     rise_tag = at_rise[0].tag
@@ -188,8 +189,9 @@ async def every_port_after_reset(dut):
     await bench.wait_ready(rise + 8)
     await bench.wait_until(lambda: read.complete_cycle is not None, 8, "STATUS read at the rise")
     bench.check(bench.ready_rise == predicted, f"ready rose in cycle {bench.ready_rise}, expected {predicted}")
-    bench.check(read.complete_cycle == predicted, f"STATUS read completed in cycle {read.complete_cycle}, "
-                                                  f"ready rose in {predicted}")
+    bench.check(read.access_cycle == predicted and read.complete_cycle == predicted + 1,
+                f"STATUS read in access cycles {read.access_cycle} to {read.complete_cycle}, ready rose in "
+                f"{predicted}")
     report(env, f"STATUS {read.read_data:#x} in the first cycle with ready high")
     for cycle in (bench.origin, predicted):
         columns = sum(1 for sent in sends if sent.cycle == cycle and not sent.with_credit)
