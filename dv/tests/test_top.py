@@ -92,6 +92,13 @@ CASES = [
     ("top_meet", "readback_queue_full_value"),
     ("top_meet", "faults_in_relink_sweep"),
     ("top_meet", "last_bank_leaves_while_record_waits"),
+    # read wait state next to writes, counts and resets
+    ("top_apb", "reads_back_to_back"),
+    ("top_apb", "counter_counts_in_first_access_cycle"),
+    ("top_apb", "read_write_adjacent"),
+    ("top_apb", "read_first_cycle_after_reset"),
+    ("top_apb", "reset_in_read_wait_cycle"),
+    ("top_apb", "readback_next_to_reads"),
     # copies that must end before the slot deadline while the output flows
     ("top_deadline", "dense_crossing_latency_500"),
     ("top_deadline", "dense_crossing_latency_496"),
