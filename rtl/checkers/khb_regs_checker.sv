@@ -36,6 +36,7 @@ module khb_regs_checker
 
   logic access;
   logic waiting;
+  logic read_first;
   logic report_write;
   logic phase_last;
 
@@ -43,6 +44,8 @@ module khb_regs_checker
   logic running;
   logic setup_or_waiting_previous;
   logic waiting_previous;
+  logic read_waiting_previous;
+  logic read_first_previous;
   logic report_write_previous;
   logic phase_last_previous;
   logic pwrite_previous;
@@ -56,10 +59,15 @@ module khb_regs_checker
   assign report_write = access && pready && pwrite && !pslverr && (paddr == ADDRESS_REPORT);
   assign phase_last = (phase == PHASE_W'(PHASES - 1));
 
+  // A read that waited in a reset cycle starts again in the first cycle after reset.
+  assign read_first = access && !pwrite && !(running && read_waiting_previous);
+
   always_ff @(posedge clk) begin
     running <= rst_n;
     setup_or_waiting_previous <= (psel && !penable) || waiting;
     waiting_previous <= waiting;
+    read_waiting_previous <= waiting && !pwrite;
+    read_first_previous <= read_first;
     report_write_previous <= report_write;
     phase_last_previous <= phase_last;
     pwrite_previous <= pwrite;
@@ -87,9 +95,20 @@ module khb_regs_checker
   error_only_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |-> access && pready);
 
-  wait_only_for_readback :
+  wait_only_for_readback_or_first_read_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      waiting |-> pwrite && (paddr == ADDRESS_READBACK) && !reply_ready);
+      waiting |-> (pwrite && (paddr == ADDRESS_READBACK) && !reply_ready) || read_first);
+
+  // one wait state on every read
+  read_waits_in_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_first |-> !pready);
+
+  read_completes_in_second_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (running && read_first_previous) |-> access && !pwrite && pready);
+
+  ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !pready && !pslverr);
 
   reply_only_from_readback :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

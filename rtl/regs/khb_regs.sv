@@ -122,6 +122,10 @@ module khb_regs
   endfunction
 
   logic access;
+  logic read_start;
+  logic read_held;
+  logic read_error_held;
+  logic [APB_DATA_W-1:0] read_value_held;
   logic readback_access;
   logic readback_hold;
   logic readback_named;
@@ -154,6 +158,7 @@ module khb_regs
 
   // access phase
   assign access = psel && penable;
+  assign read_start = access && !pwrite && !read_held;
   assign readback_access = access && pwrite && (paddr == ADDRESS_READBACK);
 
   // A readback shares the read mux with apb reads, because a write has no use for prdata.
@@ -161,13 +166,15 @@ module khb_regs
   assign readback_named = (pwdata[APB_DATA_W-1:APB_ADDR_W] == '0) && read_mapped;
 
   // Pready is low during reset so that no transfer completes into registers being cleared.
+  // A read waits in its first access cycle and completes from registers in the next, because a
+  // path from paddr through the decode and the read mux to prdata does not fit the port budget.
   assign readback_hold = readback_access && readback_named && !reply_bus.ready;
-  assign pready = rst_n && !readback_hold;
+  assign pready = rst_n && (pwrite ? !readback_hold : read_held);
   assign commit = access && pready;
 
   always_comb begin
     if (!pwrite) begin
-      access_error = !read_mapped;
+      access_error = read_error_held;
     end else if (paddr == ADDRESS_READBACK) begin
       access_error = !readback_named;
     end else begin
@@ -206,7 +213,26 @@ module khb_regs
     end
   end
 
-  assign prdata = read_value;
+  // read response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_held <= 1'b0;
+      read_error_held <= 1'b0;
+    end else begin
+      read_held <= read_start;
+      if (read_start) begin
+        read_error_held <= !read_mapped;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_start) begin
+      read_value_held <= read_value;
+    end
+  end
+
+  assign prdata = read_value_held;
 
   // write decode
   always_comb begin

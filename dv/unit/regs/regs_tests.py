@@ -4,6 +4,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 CLOCK_NS = 4
 COUNTER_MAX = 65535
+ID_VALUE = 0x4B484201
+LATENCY_RESET = 100
+ADDRESS_ID = 0x000
+ADDRESS_UNMAPPED = 0x008
+ADDRESS_LATENCY = 0x010
+ADDRESS_WINDOW = 0x014
+ADDRESS_READBACK = 0x020
 ADDRESS_PROTOCOL_ERRORS = 0x100
 ADDRESS_CREDIT_ERRORS = 0x118
 ADDRESS_CORRECTED = 0x140
@@ -49,7 +56,7 @@ async def access(dut, write, address, data=0):
     dut.pwdata.value = data
     await FallingEdge(dut.clk)
     dut.penable.value = 1
-    for _ in range(100):
+    for waits in range(100):
         await ReadOnly()
         if int(dut.pready.value):
             result = int(dut.prdata.value), int(dut.pslverr.value)
@@ -57,6 +64,10 @@ async def access(dut, write, address, data=0):
         await FallingEdge(dut.clk)
     else:
         raise AssertionError(f"no pready for address {address:#x}")
+
+    # the reply queue is always ready here, so only a read waits
+    expected_waits = 0 if write else 1
+    assert waits == expected_waits, f"{waits} wait cycles on an access to {address:#x}, expected {expected_waits}"
     await FallingEdge(dut.clk)
     dut.psel.value = 0
     dut.penable.value = 0
@@ -221,3 +232,99 @@ async def buffer_and_queue_words_of_one_cycle(dut):
     await pulse(dut, dut.queue_corrected, QUEUE_WORDS, 1)
     count = await read(dut, ADDRESS_CORRECTED + 4 * UPSET_TRIGGER_QUEUE)
     assert count == COUNTER_MAX, f"CORRECTED[10] {count} after an add past the top"
+
+
+class SteppedMaster:
+    """APB master driven one cycle at a time, for transfers without idle cycles between them"""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+
+    async def step(self, **drive):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        for name, value in drive.items():
+            getattr(self.dut, name).value = value
+        await ReadOnly()
+        return int(self.dut.pready.value), int(self.dut.pslverr.value)
+
+    async def transfer(self, write, address, data=0):
+        await self.step(psel=1, penable=0, pwrite=int(write), paddr=address, pwdata=data)
+        pready, error = await self.step(penable=1)
+        first = self.cycle
+        reply = int(self.dut.reply_valid.value)
+        waits = 0
+        while not pready:
+            assert not error, f"PSLVERR while PREADY is low on an access to {address:#x}"
+            waits += 1
+            assert waits < 4, f"no pready for address {address:#x}"
+            pready, error = await self.step()
+        value = None if write else int(self.dut.prdata.value)
+        return {"first": first, "waits": waits, "value": value, "error": error, "reply": reply}
+
+
+@cocotb.test()
+async def back_to_back_reads(dut):
+    await start(dut)
+    master = SteppedMaster(dut)
+
+    # reads with one wait state each and a setup cycle straight after every completion
+    for address, expected, error in ((ADDRESS_ID, ID_VALUE, 0), (ADDRESS_LATENCY, LATENCY_RESET, 0),
+                                     (ADDRESS_UNMAPPED, None, 1), (ADDRESS_WINDOW, 1, 0)):
+        result = await master.transfer(False, address)
+        assert result["waits"] == 1, f"{result['waits']} wait cycles on a read of {address:#x}"
+        assert result["error"] == error, f"PSLVERR {result['error']} on a read of {address:#x}"
+        if expected is not None:
+            assert result["value"] == expected, f"read of {address:#x} gave {result['value']:#x}"
+
+    # writes still complete in their first access cycle, and a read right after sees the shadow
+    result = await master.transfer(True, ADDRESS_LATENCY, 200)
+    assert (result["waits"], result["error"]) == (0, 0), f"LATENCY write {result}"
+    result = await master.transfer(True, ADDRESS_LATENCY, 501)
+    assert (result["waits"], result["error"]) == (0, 1), f"out-of-range LATENCY write {result}"
+    result = await master.transfer(True, ADDRESS_READBACK, ADDRESS_LATENCY)
+    assert (result["waits"], result["error"], result["reply"]) == (0, 0, 1), f"READBACK write {result}"
+    result = await master.transfer(False, ADDRESS_LATENCY)
+    assert result["value"] == 200, f"LATENCY read {result['value']} after a write of 200"
+
+    # a counter counting through the wait cycle reads as its value in the first access cycle
+    await master.step(psel=0, penable=0, protocol_errors=1)
+    counting_from = master.cycle
+    for _ in range(3):
+        result = await master.transfer(False, ADDRESS_PROTOCOL_ERRORS)
+        expected = result["first"] - counting_from
+        assert result["value"] == expected, f"PROTOCOL_ERRORS {result['value']}, expected {expected}"
+    await master.step(psel=0, penable=0, protocol_errors=0)
+
+
+@cocotb.test()
+async def read_meets_reset(dut):
+    await start(dut)
+    master = SteppedMaster(dut)
+    result = await master.transfer(True, ADDRESS_LATENCY, 300)
+    assert result["error"] == 0, "PSLVERR on a LATENCY write"
+
+    # reset in the wait cycle, held for one more cycle with the request held
+    await master.step(psel=1, penable=0, pwrite=0, paddr=ADDRESS_LATENCY)
+    for cycle in range(2):
+        pready, error = await master.step(penable=1, rst_n=0)
+        assert (pready, error) == (0, 0), f"PREADY {pready}, PSLVERR {error} in reset cycle {cycle}"
+
+    # the first cycle after reset is the first access cycle of the read
+    pready, error = await master.step(rst_n=1)
+    assert (pready, error) == (0, 0), f"PREADY {pready}, PSLVERR {error} in the first cycle after reset"
+    pready, error = await master.step()
+    assert (pready, error) == (1, 0), f"PREADY {pready}, PSLVERR {error} in the second cycle after reset"
+    value = int(dut.prdata.value)
+    assert value == LATENCY_RESET, f"LATENCY {value} after reset"
+
+    # reset in the cycle that would complete the read
+    await master.step(penable=0)
+    pready, _ = await master.step(penable=1)
+    assert pready == 0, "PREADY high in the first access cycle of a read"
+    pready, error = await master.step(rst_n=0)
+    assert (pready, error) == (0, 0), f"PREADY {pready}, PSLVERR {error} in reset"
+    await master.step(psel=0, penable=0, rst_n=1)
+    value = await read(dut, ADDRESS_ID)
+    assert value == ID_VALUE, f"ID {value:#x} after the reset"

@@ -10,6 +10,8 @@ TESTS = [
     "credit_errors_of_both_channels",
     "state_codewords_of_one_cycle",
     "buffer_and_queue_words_of_one_cycle",
+    "back_to_back_reads",
+    "read_meets_reset",
 ]
 
 
