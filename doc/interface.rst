@@ -77,8 +77,17 @@ Latency, window, threshold, quotas and scrub interval are written to shadow
 registers, which read back the value last written. The shadow values are copied
 into the active configuration on the edge that starts phase 0. A write that
 completes in phases 0 to 6 of crossing n is in force from crossing n+1, and one
-that completes in phase 7 is in force from crossing n+2. A write completes in
-the cycle in which ``psel``, ``penable`` and ``pready`` are high.
+that completes in phase 7 is in force from crossing n+2.
+
+An APB transfer completes in the cycle in which ``psel``, ``penable`` and
+``pready`` are high. A write completes in the first cycle of its access phase,
+unless it is a READBACK write that waits for room in the reply queue. A read
+has one wait cycle, which is the first cycle of its access phase. In that
+cycle ``pready`` is low, and the register value and the response of the read
+are registered. In the next cycle ``pready`` is high and the read completes
+with that value on ``prdata`` and that response on ``pslverr``. A counter
+therefore reads as its value in the first access cycle, before any count of
+that cycle.
 
 Ready and credit start
 ----------------------
@@ -126,9 +135,9 @@ penable            in    1       APB enable
 pwrite             in    1       APB write
 paddr              in    12      APB byte address, 32-bit aligned
 pwdata             in    32      APB write data
-prdata             out   32      APB read data, valid when the transfer completes
-pready             out   1       APB ready, low only for a READBACK request that waits and in reset
-pslverr            out   1       APB error, valid when the transfer completes
+prdata             out   32      APB read data, registered, valid when a read completes
+pready             out   1       APB ready, low in the first access cycle of a read, for a READBACK request that waits and in reset
+pslverr            out   1       APB error, valid when the transfer completes, registered for a read
 ================== ===== ======= ===========================================================
 
 Column ports
@@ -882,7 +891,7 @@ fault in a bank during its relink sweep           no effect, because the sweep r
 both channels want the link                       event first, service at least one word in eight
 credit return and word on one channel             both counted, so a return at a count of 8 is kept when a word of that channel is chosen in the same cycle, the word on ``out_data`` in the next cycle
 quota change while the pool is full               in force from the next boundary. Entries above a lowered quota are kept, and the column is refused until its usage falls below the quota. A raised quota still meets the pool and threshold test.
-readback with the reply queue full                ``pready`` stays low until a reply leaves. The value is taken in the cycle the write completes.
+readback with the reply queue full                ``pready`` stays low until a reply leaves. The reply carries the register value of the cycle in which the write completes.
 APB write in phase 7                              in force one crossing later than a write in phases 0 to 6
 counter written while counting                    free, the counter holds zero or the amount of that cycle
 W1C write and a new error in one cycle            the bit stays set
@@ -1170,8 +1179,10 @@ prdata         not defined
 
 In the first cycle after reset the block is in phase 0 of crossing 0 with the
 pointers at their reset values, the configuration and counters at their reset
-values and all credit counters at zero. An APB transfer may complete in that
-cycle, and a configuration write in it is in force from crossing 1. Records,
+values and all credit counters at zero. A write may complete in that cycle,
+and a configuration write in it is in force from crossing 1. A read whose
+first access cycle is that cycle completes in the second cycle after reset. A
+read whose wait cycle is a reset cycle does not complete. Records,
 triggers and output credits are not accepted until ``ready`` rises. After
 reset, a record sent while ``ready`` is low is counted as a protocol error and
 a trigger is counted as lost. Records and triggers offered while ``rst_n`` is
