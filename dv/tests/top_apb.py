@@ -25,6 +25,8 @@ LATENCY_RESET = 100
 WINDOW_RESET = 1
 UNMAPPED = (0x008, 0x012)
 STATUS_PROTOCOL_ERROR = 1 << 1
+# a word found uncorrectable in cycle e is in UNCORRECTABLE[11] from cycle e+2, so it counts in cycle e+1
+COUNT_DELAY = 2
 
 
 def read(address):
@@ -50,8 +52,13 @@ def at_end_of(env, cycle, action):
 
 # the deposit is queued at the end of the cycle before, so it lands ahead of the drivers
 def counter_upset(env, upsets, column, cycle):
-    """Double error in the check bits of one usage word, which UNCORRECTABLE[11] counts in ``cycle``."""
+    """Double error in the check bits of one usage word, found uncorrectable in ``cycle``."""
     at_end_of(env, cycle - 1, lambda: upsets.double_in_check(f"usage{column}", 0))
+
+
+def counted(found, cycle):
+    """UNCORRECTABLE[11] read in ``cycle`` after a clear, with words found in the cycles ``found``."""
+    return sum(1 for when in found if when + COUNT_DELAY <= cycle)
 
 
 def schedule(start, steps):
@@ -152,18 +159,19 @@ async def counter_counts_in_first_access_cycle(dut):
     await env.write(ADDRESS_COUNTER_UPSETS, 0)
     await bench.wait_crossings(2)
 
-    # four reads of UNCORRECTABLE[11], a count in the first access cycle of the second and in the last cycle of
-    # the third, so each is seen only by the read after it
+    # four reads of UNCORRECTABLE[11], a count in the first access cycle of the second and in the cycle the
+    # third completes, so each is seen only by the read after it
     steps = [read(ADDRESS_COUNTER_UPSETS)] * 4
     start = bench.cycle + 3
     cycles = schedule(start, steps)
-    counter_upset(env, upsets, 1, cycles[1][1])
-    counter_upset(env, upsets, 2, cycles[2][2])
+    found = [cycles[1][1] - 1, cycles[2][2] - 1]
+    for column, cycle in enumerate(found):
+        counter_upset(env, upsets, column, cycle)
     _, accesses = back_to_back(env, steps, start)
     await finished(env, accesses)
     check_schedule(env, start, steps, accesses)
-    for access, value in zip(accesses, (0, 0, 1, 2)):
-        check_read(env, access, value)
+    for access in accesses:
+        check_read(env, access, counted(found, access.access_cycle))
 
     # the same with a count in every cycle of the reads
     await bench.cycles(16)
@@ -172,16 +180,16 @@ async def counter_counts_in_first_access_cycle(dut):
     steps = [read(ADDRESS_COUNTER_UPSETS)] * 3
     start = bench.cycle + 3
     cycles = schedule(start, steps)
-    first = cycles[0][1]
-    for offset in range(cycles[-1][2] - first + 1):
-        counter_upset(env, upsets, offset % NUM_COLUMNS, first + offset)
+    found = list(range(start - 1, cycles[-1][2]))
+    for cycle in found:
+        counter_upset(env, upsets, cycle % NUM_COLUMNS, cycle)
     _, accesses = back_to_back(env, steps, start)
     await finished(env, accesses)
     check_schedule(env, start, steps, accesses)
-    for access, (_, access_cycle, _) in zip(accesses, cycles):
-        check_read(env, access, access_cycle - first)
-    report(env, f"UNCORRECTABLE[11] read as {[access.read_data for access in accesses]} with a count in every "
-                f"cycle from {first}")
+    for access in accesses:
+        check_read(env, access, counted(found, access.access_cycle))
+    report(env, f"UNCORRECTABLE[11] read as {[access.read_data for access in accesses]} with a word found in "
+                f"every cycle from {found[0]}")
     await env.finish()
 
 
@@ -330,16 +338,17 @@ async def readback_next_to_reads(dut):
     ]
     start = bench.cycle + 3
     cycles = schedule(start, steps)
-    counter_upset(env, upsets, 1, cycles[0][1])
-    counter_upset(env, upsets, 2, cycles[1][2])
+    found = [cycles[0][1] - 1, cycles[1][2] - 1]
+    for column, cycle in enumerate(found):
+        counter_upset(env, upsets, column, cycle)
     _, accesses = back_to_back(env, steps, start)
     await finished(env, accesses)
     check_schedule(env, start, steps, accesses)
     check_read(env, accesses[0], 0)
-    check_read(env, accesses[2], 2)
+    check_read(env, accesses[2], counted(found, accesses[2].access_cycle))
     check_read(env, accesses[4], 20)
     await bench.wait_until(lambda: len(readback_replies(env)) >= 2, 200, "readback replies")
-    wanted = [(ADDRESS_COUNTER_UPSETS, 1), (ADDRESS_LATENCY, 20)]
+    wanted = [(ADDRESS_COUNTER_UPSETS, counted(found, accesses[1].complete_cycle)), (ADDRESS_LATENCY, 20)]
     bench.check(readback_replies(env) == wanted, f"readback replies {readback_replies(env)}, expected {wanted}")
 
     # READBACK writes until one waits for room, a count while it waits, then a read right after it
@@ -354,7 +363,7 @@ async def readback_next_to_reads(dut):
             break
     bench.check(held is not None, "PREADY never held for a READBACK write")
     behind = env.apb.submit(False, ADDRESS_COUNTER_UPSETS)
-    counter_upset(env, upsets, 3, bench.cycle + 4)
+    counter_upset(env, upsets, 2, bench.cycle + 4)
     await bench.cycles(16)
     bench.check(held.complete_cycle is None, "the held READBACK write completed with no reply sent")
     env.receiver.allow(CHANNEL_SERVICE, 1)
@@ -362,12 +371,12 @@ async def readback_next_to_reads(dut):
     bench.check(behind.start_cycle == held.complete_cycle + 1 and behind.complete_cycle == held.complete_cycle + 3,
                 f"read set up in cycle {behind.start_cycle} and completed in {behind.complete_cycle}, the held "
                 f"write completed in {held.complete_cycle}")
-    check_read(env, behind, 3)
+    check_read(env, behind, len(found) + 1)
     env.receiver.withhold(CHANNEL_SERVICE, False)
     await env.drain(4000)
     replies = readback_replies(env)
     queued = len(replies) - len(wanted) - 1
-    wanted += [(ADDRESS_COUNTER_UPSETS, 2)] * queued + [(ADDRESS_COUNTER_UPSETS, 3)]
+    wanted += [(ADDRESS_COUNTER_UPSETS, len(found))] * queued + [(ADDRESS_COUNTER_UPSETS, len(found) + 1)]
     bench.check(replies == wanted, f"readback replies {replies}, expected {wanted}")
     report(env, f"{queued + 1} READBACK writes before one waited, which waited {held.wait_cycles} cycles")
     await env.finish()
