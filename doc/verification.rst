@@ -123,6 +123,64 @@ prefetch only after the appends that emptied it, so each bank in service
 adds about two records per crossing. The records that are not taken wait in
 the column FIFOs and are taken in later crossings.
 
+Register access
+~~~~~~~~~~~~~~~
+
+The APB driver of the testbench fails a read whose ``pready`` is high in its
+first access cycle or low in its second outside reset, and a write other than
+a READBACK write whose ``pready`` is low. The model is given a read in its
+first access cycle and a write in the cycle it completes. The cases of
+``top_apb`` run in both builds and check every access against the
+specification as well as the model. The counter cases deposit double errors
+in the check bits of usage-counter words, which UNCORRECTABLE[11] counts in
+the cycle after the word is found, so a word found in cycle e is in a read
+whose first access cycle is e+2 or later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 42 34
+
+   * - case
+     - stimulus
+     - checked
+   * - ``reads_back_to_back``
+     - 14 reads with no idle cycle between them of ID, STATUS, READBACK,
+       REPORT, every writable register after a write and two unmapped
+       addresses
+     - one wait cycle for every read, the written and fixed values, PSLVERR
+       for the unmapped addresses only
+   * - ``counter_counts_in_first_access_cycle``
+     - four reads of UNCORRECTABLE[11] with no idle cycle, counting in the
+       first access cycle of the second and the completion cycle of the
+       third, then three reads with a word found in every cycle
+     - each read holds the counts before its first access cycle
+   * - ``read_write_adjacent``
+     - reads and writes of STATUS, PROTOCOL_ERRORS, LATENCY, WINDOW and ID
+       alternating with no idle cycle, with a W1C clear, a counter clear, an
+       out-of-range write and a write to a read-only register
+     - every write completes in its first access cycle and every read in
+       its second, and each read shows the write before it
+   * - ``read_first_cycle_after_reset``
+     - resets of 1 and 4 cycles, reads of LATENCY, STATUS and WINDOW, a
+       WINDOW write, its read and a read of ID, set up from the last reset
+       cycle on
+     - ``pready`` low in every reset cycle, the first read completed in the
+       second cycle after reset, reset values
+   * - ``reset_in_read_wait_cycle``
+     - resets of 1 and 3 cycles starting in the wait cycle of a read, then
+       the accesses of ``read_first_cycle_after_reset``
+     - the cut read never completes, and the accesses after it as above
+   * - ``readback_next_to_reads``
+     - READBACK writes between reads of UNCORRECTABLE[11], one counting in
+       the cycle the write completes, then READBACK writes with the service
+       channel withheld until one waits, and a read right behind it
+     - the reply values of the cycles the writes complete, the read set up
+       in the cycle after the waiting write completes
+
+Every case passed in both builds with the registered read. Against the RTL
+before it, in which a read completes in its first access cycle, every case
+failed at its first read.
+
 Trigger bursts
 ~~~~~~~~~~~~~~
 
@@ -168,9 +226,10 @@ PSLVERR with the model.
        a read of every REFUSED counter.
    * - ``random_reset_amber``, ``random_reset_birch``
      - Two or three resets at random cycles, some with an APB access in
-       flight, with the access set up in the last reset cycle completed in the
-       first cycle after it, and the reset rules of the specification checked
-       for records, triggers and credits sent before ``ready`` rises.
+       flight, with a write set up in the last reset cycle completed in the
+       first cycle after it and a read in the second, and the reset rules of
+       the specification checked for records, triggers and credits sent
+       before ``ready`` rises.
 
 Forty further seeds of the upset mix, twenty in each build, agreed with the
 model. A bank can leave service at a free-list pop that only a later STATUS

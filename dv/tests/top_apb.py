@@ -25,6 +25,7 @@ LATENCY_RESET = 100
 WINDOW_RESET = 1
 UNMAPPED = (0x008, 0x012)
 STATUS_PROTOCOL_ERROR = 1 << 1
+ERROR = "PSLVERR"
 # a word found uncorrectable in cycle e is in UNCORRECTABLE[11] from cycle e+2, so it counts in cycle e+1
 COUNT_DELAY = 2
 
@@ -94,11 +95,10 @@ async def finished(env, accesses):
 def check_schedule(env, start, steps, accesses):
     for (setup, access_cycle, complete), access in zip(schedule(start, steps), accesses):
         what = f"{'write' if access.write else 'read'} of {access.address:#05x}"
-        env.bench.check((access.start_cycle, access.access_cycle, access.complete_cycle) == (setup, access_cycle,
-                                                                                             complete),
-                        f"{what} set up, first accessed and completed in cycles {access.start_cycle}, "
-                        f"{access.access_cycle}, {access.complete_cycle}, expected {setup}, {access_cycle}, "
-                        f"{complete}")
+        seen = (access.start_cycle, access.access_cycle, access.complete_cycle)
+        wanted = (setup, access_cycle, complete)
+        env.bench.check(seen == wanted, f"{what} set up, first accessed and completed in cycles {seen}, "
+                                        f"expected {wanted}")
 
 
 def check_read(env, access, value, error=False):
@@ -138,14 +138,14 @@ async def reads_back_to_back(dut):
 
     # every readable kind of register, with errors between them
     expected = [(ADDRESS_ID, ID_VALUE)] + list(written.items())
-    expected += [(ADDRESS_STATUS, 1), (UNMAPPED[0], None), (ADDRESS_READBACK, 0), (ADDRESS_REPORT, 0),
-                 (UNMAPPED[1], None), (ADDRESS_ID, ID_VALUE), (ADDRESS_LATENCY, 37)]
+    expected += [(ADDRESS_STATUS, 1), (UNMAPPED[0], ERROR), (ADDRESS_READBACK, 0), (ADDRESS_REPORT, 0),
+                 (UNMAPPED[1], ERROR), (ADDRESS_ID, ID_VALUE), (ADDRESS_LATENCY, 37)]
     steps = [read(address) for address, _ in expected]
     start, accesses = back_to_back(env, steps)
     await finished(env, accesses)
     check_schedule(env, start, steps, accesses)
     for access, (_, value) in zip(accesses, expected):
-        check_read(env, access, value, error=value is None)
+        check_read(env, access, value, error=value == ERROR)
     report(env, f"{len(steps)} reads back to back from cycle {start}, each completing one cycle after its first "
                 f"access cycle")
     await env.finish()
@@ -217,10 +217,10 @@ async def read_write_adjacent(dut):
         (read(ADDRESS_LATENCY), 30),
         (write(ADDRESS_WINDOW, 4), None),
         (read(ADDRESS_WINDOW), 4),
-        (write(ADDRESS_WINDOW, 5), "error"),
+        (write(ADDRESS_WINDOW, 5), ERROR),
         (read(ADDRESS_WINDOW), 4),
         (read(ADDRESS_ID), ID_VALUE),
-        (write(ADDRESS_ID, 0), "error"),
+        (write(ADDRESS_ID, 0), ERROR),
         (read(ADDRESS_ID), ID_VALUE),
     ]
     steps = [step for step, _ in expected]
@@ -229,7 +229,7 @@ async def read_write_adjacent(dut):
     check_schedule(env, start, steps, accesses)
     for access, (_, value) in zip(accesses, expected):
         if access.write:
-            check_write(env, access, error=value == "error")
+            check_write(env, access, error=value == ERROR)
         else:
             check_read(env, access, value)
     report(env, f"{len(steps)} reads and writes back to back from cycle {start}")
@@ -253,12 +253,13 @@ def watch_pready(env, cycles):
     return seen
 
 
-async def reads_after_reset(env, start, length):
+async def accesses_after_reset(env, start, length):
     """Accesses from the first cycle after a reset of ``length`` cycles from ``start``, set up in its last cycle."""
     bench = env.bench
     expected = [
         (read(ADDRESS_LATENCY), LATENCY_RESET),
         (read(ADDRESS_STATUS), 0),
+        (read(ADDRESS_WINDOW), WINDOW_RESET),
         (write(ADDRESS_WINDOW, 2), None),
         (read(ADDRESS_WINDOW), 2),
         (read(ADDRESS_ID), ID_VALUE),
@@ -290,9 +291,9 @@ async def read_first_cycle_after_reset(dut):
         start = bench.cycle + 3
         reset_at(env, start, length)
         seen = watch_pready(env, set(range(start, start + length)))
-        await reads_after_reset(env, start, length)
+        await accesses_after_reset(env, start, length)
         bench.check(set(seen.values()) == {0}, f"PREADY in the reset cycles {seen}")
-        report(env, f"reset of {length} cycles, reads from its first cycle after")
+        report(env, f"{length}-cycle reset, accesses from the first cycle after it")
     await env.finish()
 
 
@@ -310,13 +311,13 @@ async def reset_in_read_wait_cycle(dut):
         start = setup + 2
         reset_at(env, start, length)
         seen = watch_pready(env, set(range(start, start + length)))
-        await reads_after_reset(env, start, length)
+        await accesses_after_reset(env, start, length)
         bench.check(cut.start_cycle == setup and cut.access_cycle == setup + 1,
                     f"read cut by reset set up in cycle {cut.start_cycle}, first accessed in {cut.access_cycle}")
         bench.check(cut.complete_cycle is None, f"read whose wait cycle was a reset cycle completed in cycle "
                                                 f"{cut.complete_cycle}")
         bench.check(set(seen.values()) == {0}, f"PREADY in the reset cycles {seen}")
-        report(env, f"reset of {length} cycles in the wait cycle of a read, reads from its first cycle after")
+        report(env, f"{length}-cycle reset in the wait cycle of a read, accesses from the first cycle after it")
     await env.finish()
 
 
@@ -378,5 +379,5 @@ async def readback_next_to_reads(dut):
     queued = len(replies) - len(wanted) - 1
     wanted += [(ADDRESS_COUNTER_UPSETS, len(found))] * queued + [(ADDRESS_COUNTER_UPSETS, len(found) + 1)]
     bench.check(replies == wanted, f"readback replies {replies}, expected {wanted}")
-    report(env, f"{queued + 1} READBACK writes before one waited, which waited {held.wait_cycles} cycles")
+    report(env, f"{queued} READBACK writes completed before one waited, which waited {held.wait_cycles} cycles")
     await env.finish()
