@@ -103,6 +103,7 @@ class ApbDriver(Component):
             return
         if self.state != self.ACCESS:
             return
+        # reset cycles are not access cycles, so an access phase held through reset starts when it ends
         access = self.current
         first = access.access_cycle is None
         if first:
