@@ -1943,10 +1943,11 @@ Results
 
 ``make pnr`` gave the following. Cells are counted after the flow's synthesis
 (macros included), with the area of the placed instances, and slack in ps.
-Every layout used the RTL before the crossing reader gained its queue of
-slot reads, which changes the matcher only. The timebase, output and service
-layouts come from an earlier run, and their RTL has not changed since. Only
-admission and the matcher ran with the hold margin, and the other units
+The matcher and the registers were laid out at the RTL that ships, the
+matcher with its queue of slot reads and the registers with the read wait
+state. The RTL of every other unit has not changed since its layout, and the
+timebase, output and service layouts come from an earlier run than the rest.
+Only admission and the matcher ran with the hold margin, and the other units
 passed without it.
 
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
@@ -1962,9 +1963,9 @@ service             whole             1,128  170    912.4   41.0   957.7   30.8 
 bank                one of four,      4,547  6,343  289.6   9.3    665.6   11.3   0    0        pass
                     8 macros
 ingress             whole             15,698 2,224  677.1   36.6   852.0   25.4   0    0        pass
-regs                whole             11,670 1,543  36.2    63.3   532.0   37.2   0    0        pass
+regs                whole             11,861 1,564  21.1    65.3   538.2   31.2   0    0        pass
 scrubber            whole             9,594  1,340  758.4   32.4   891.0   22.1   0    0        pass
-matcher             whole, queue      37,603 5,758  114.7   47.3   587.7   12.8   0    0        pass
+matcher             whole, queue      41,292 6,263  85.1    46.5   579.5   16.1   0    0        pass
                     of 8, 3 macros
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 

@@ -126,8 +126,8 @@ below.
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
-| layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +36.2 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
-| layout of the whole block, 320 MHz | flat through global routing, 131,530 cells, setup -138.3 ps at WC on the APB read path from `paddr` to `prdata`, +10.6 ps on the worst path across units (ingress to index), hold +60.2 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
+| layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
+| layout of the whole block, 320 MHz | flat through global routing before the APB read wait state, 131,530 cells, setup -138.3 ps at WC on the APB read path from `paddr` to `prdata`, +10.6 ps on the worst path across units (ingress to index), hold +60.2 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
 
 The cluster compressor, with the targets of its specification:
 
@@ -188,12 +188,14 @@ The cluster compressor, with the targets of its specification:
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
-- APB read path: in the flat layout (`make pnr-top`) the combinational path from `paddr` to `prdata` misses setup at
-  WC by 138.3 ps on global-routing parasitics, against the third of the period that `syn/khb.sdc` leaves a path from
-  port to port, so `make pnr-top` fails. The flat layout is not routed in detail.
-- Layout at the RTL that ships: the unit layouts (`make pnr`), `make synth`, `make timing` and `make gate` ran before
-  the crossing reader gained its queue of four slot reads, about 1,000 flip-flops in the matcher, and have not run on
-  the reader that ships. Only the flat layout (`make pnr-top`) has.
+- APB read path: every read now has one wait state and a registered response, so no path runs from `paddr` to
+  `prdata`. The flat layout (`make pnr-top`) has not confirmed it, because both runs on this RTL stopped in detailed
+  placement (DPL-0036, 115 cells not legalized). Its last complete run, before the change, missed setup at WC by
+  138.3 ps on that path.
+- Layout at the RTL that ships: the registers (11,861 cells, setup +21.1 ps and hold +65.3 ps at WC) and the matcher
+  with its queue of slot reads (41,292 cells, +85.1 / +46.5 ps at WC, +579.5 / +16.1 ps at BC) are laid out at the RTL
+  that ships, with no DRC (`make pnr`). `make synth`, `make timing` and `make gate` have not run on these two changes,
+  and the gate-level APB drivers in `dv/gate/` do not check the read wait state.
 
 Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered
 record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
