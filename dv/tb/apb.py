@@ -33,8 +33,10 @@ class ApbDriver(Component):
     SETUP = 1
     ACCESS = 2
 
-    def __init__(self, dut, wait_limit=2000):
+    # the hit buffer's port gives every read one wait state and lets only a READBACK write wait
+    def __init__(self, dut, wait_limit=2000, hit_buffer_waits=True):
         self.dut = dut
+        self.hit_buffer_waits = hit_buffer_waits
         self.psel = Port(dut.psel, 0)
         self.penable = Port(dut.penable, 0)
         self.pwrite = Port(dut.pwrite, 0)
@@ -94,6 +96,11 @@ class ApbDriver(Component):
         self.psel.set(0)
         self.penable.set(0)
 
+    def count_wait(self, access):
+        access.wait_cycles += 1
+        if access.wait_cycles > self.wait_limit:
+            self.bench.fail(f"PREADY low for {access.wait_cycles} cycles at address {access.address:#05x}")
+
     def sample(self):
         bench = self.bench
         ready = int(self.dut.pready.value)
@@ -109,8 +116,15 @@ class ApbDriver(Component):
         if first:
             access.access_cycle = bench.cycle
 
+        # any wait on another block's port
+        if not self.hit_buffer_waits:
+            if not ready:
+                self.count_wait(access)
+                return
+            access.access_cycle = bench.cycle
+
         # one wait state for every read
-        if not access.write:
+        elif not access.write:
             if first:
                 if ready:
                     bench.fail(f"read of {access.address:#05x} completed in its first access cycle")
@@ -122,9 +136,7 @@ class ApbDriver(Component):
         elif not ready:
             if access.address != ADDRESS_READBACK:
                 bench.fail(f"PREADY low for a write to {access.address:#05x}")
-            access.wait_cycles += 1
-            if access.wait_cycles > self.wait_limit:
-                bench.fail(f"PREADY low for {access.wait_cycles} cycles at address {access.address:#05x}")
+            self.count_wait(access)
             return
 
         access.complete_cycle = bench.cycle

@@ -147,7 +147,9 @@ class Chain:
         self.triggers = self.bench.add(TriggerSource(dut))
         self.apb = self.bench.add(ApbDriver(dut))
         apb_names = ("psel", "penable", "pwrite", "paddr", "pwdata", "prdata", "pready", "pslverr")
-        self.cluster_apb = self.bench.add(ApbDriver(PrefixedPorts(dut, "cluster_", apb_names)))
+        self.cluster_apb = self.bench.add(
+            ApbDriver(PrefixedPorts(dut, "cluster_", apb_names), hit_buffer_waits=False)
+        )
         self.link = self.bench.add(LinkMonitor(dut, self.items))
         self.output = self.bench.add(OutputLink(dut, self.items, self.bench.random))
         self.sent = []
