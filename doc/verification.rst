@@ -427,7 +427,9 @@ The cover points that the first coverage runs missed are hit by these cases.
        ``ready_rise_output_credit``, ``ready_rise_apb``
      - ``top_reset::ports_at_ready_rise``. The case measures the cycles from
        reset to ``ready`` once, resets again and drives every port in the
-       cycles up to and including the first cycle with ``ready`` high.
+       cycles up to and including the first cycle with ``ready`` high. A read
+       waits in its first access cycle, so the APB transfer that completes in
+       that cycle is a LATENCY write.
    * - ``quarantine_release_list_word``
      - ``top_quarantine::release_list_double_error``. The list codeword of a
        crossing that no trigger covers is broken after the crossing closes and

@@ -96,12 +96,13 @@ async def ports_at_ready_rise(dut):
         env.triggers.fire(cycle=first + offset)
         env.receiver.force_pulse(CHANNEL_EVENT)
         env.receiver.force_pulse(CHANNEL_SERVICE)
-    status = env.apb.submit(False, ADDRESS_STATUS, not_before=predicted - 1)
-    await bench.wait_until(lambda: status.complete_cycle is not None, 2 * RISE_LEAD + 8, "STATUS read")
+    # a read waits in its first access cycle, so a write of the same latency is the transfer that completes at the rise
+    latency = env.apb.submit(True, ADDRESS_LATENCY, 8, not_before=predicted - 1)
+    status = env.apb.submit(False, ADDRESS_STATUS, not_before=predicted)
+    await bench.wait_until(lambda: status.complete_cycle is not None, 2 * RISE_LEAD + 12, "STATUS read")
     bench.check(bench.ready_rise == predicted, f"ready rose in cycle {bench.ready_rise}, expected {predicted}")
-    bench.check(status.access_cycle == predicted and status.complete_cycle == predicted + 1,
-                f"STATUS read in access cycles {status.access_cycle} to {status.complete_cycle}, ready rose in "
-                f"{predicted}")
+    bench.check(latency.complete_cycle == predicted,
+                f"LATENCY write completed in cycle {latency.complete_cycle}, ready rose in {predicted}")
     at_rise = [fired for fired in env.triggers.fired if fired.cycle == predicted]
     bench.check(len(at_rise) == 1, f"{len(at_rise)} triggers in the first cycle with ready high")
     rise_tag = at_rise[0].tag
@@ -121,7 +122,7 @@ async def ports_at_ready_rise(dut):
     credit_errors = (await env.read(ADDRESS_CREDIT_ERRORS)).read_data
     status_bits = (await env.read(ADDRESS_STATUS)).read_data
     tags = [event.tag for event in env.events.events]
-    report(env, f"ready rose {rise} cycles after reset both times, STATUS {status.read_data:#x} in its first cycle, "
+    report(env, f"ready rose {rise} cycles after reset both times, STATUS {status.read_data:#x} after the write at the rise, "
                 f"protocol errors {errors}, triggers accepted {accepted} lost {lost}, credit errors "
                 f"{credit_errors}, event tags {tags}")
     bench.check(errors == RISE_LEAD + 1, f"PROTOCOL_ERRORS {errors}, {RISE_LEAD + 1} records sent without a credit")
