@@ -19,13 +19,9 @@ class Access:
     complete_cycle: int | None = None
     read_data: int | None = None
     error: bool | None = None
+    value_cycle: int | None = None
     wait_cycles: int = 0
     done: Event | None = None
-
-    # a read takes its value and response in its first access cycle, a write in the cycle it completes
-    @property
-    def value_cycle(self):
-        return self.complete_cycle if self.write else self.access_cycle
 
 
 class ApbDriver(Component):
@@ -121,7 +117,6 @@ class ApbDriver(Component):
             if not ready:
                 self.count_wait(access)
                 return
-            access.access_cycle = bench.cycle
 
         # one wait state for every read
         elif not access.write:
@@ -139,7 +134,10 @@ class ApbDriver(Component):
             self.count_wait(access)
             return
 
+        # a read of the hit buffer takes its value and response in its first access cycle
         access.complete_cycle = bench.cycle
+        first_cycle_read = self.hit_buffer_waits and not access.write
+        access.value_cycle = access.access_cycle if first_cycle_read else bench.cycle
         access.error = bool(int(self.dut.pslverr.value))
         if not access.write:
             access.read_data = int(self.dut.prdata.value)

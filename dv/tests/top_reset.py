@@ -122,8 +122,8 @@ async def ports_at_ready_rise(dut):
     credit_errors = (await env.read(ADDRESS_CREDIT_ERRORS)).read_data
     status_bits = (await env.read(ADDRESS_STATUS)).read_data
     tags = [event.tag for event in env.events.events]
-    report(env, f"ready rose {rise} cycles after reset both times, STATUS {status.read_data:#x} after the write at the rise, "
-                f"protocol errors {errors}, triggers accepted {accepted} lost {lost}, credit errors "
+    report(env, f"ready rose {rise} cycles after reset both times, STATUS {status.read_data:#x} after the write at "
+                f"the rise, protocol errors {errors}, triggers accepted {accepted} lost {lost}, credit errors "
                 f"{credit_errors}, event tags {tags}")
     bench.check(errors == RISE_LEAD + 1, f"PROTOCOL_ERRORS {errors}, {RISE_LEAD + 1} records sent without a credit")
     bench.check(status_bits >> 1 & 1, f"STATUS {status_bits:#x} without the protocol error bit")
