@@ -189,6 +189,58 @@ ones on the link. ``top_load::trigger_bursts`` therefore asserts the 48-cycle
 figure from the cycle in which the link is free of earlier events, and it
 reports the raw figure from the close of the window.
 
+Copies at the slot deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``dv/tests/top_deadline.py`` return every event credit as soon
+as its word arrives, so the output never stalls the event buffer and the
+specification allows no copy to be cut at the slot deadline. Every record of
+every event is compared with the model. A crossing that carries fewer than its
+admitted records below the run cap, or is marked lost, fails the case, as does
+a truncation bit that no refusal or run cap explains. RUN_CAP_DROPS and
+CROSSINGS_LOST must read zero unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - stimulus
+   * - ``dense_crossing_latency_500``, ``_496``, ``_492``
+     - Eight records on each of the 16 columns, all stamped with one
+       crossing, and one trigger of window 1 for that crossing. All 128
+       records must be admitted and delivered.
+   * - ``latency_drop_under_load``, ``latency_drop_single_records``
+     - Latency 500 and window 2, a quota on columns 0, 5, 10 and 15 only, and
+       every column backlogged, with clusters of four records every ten
+       crossings or two records always waiting. One trigger in phase 2 of
+       every crossing, and LATENCY written to 4 at 520 crossings after ``ready``
+       rises, followed by 128 crossings of the slew.
+   * - ``latency_drop_poisson``
+     - Latency 500 and window 2, a quota on columns 0, 4, 8 and 12 only.
+       Every column gets Poisson records at 9/16 a crossing, stamped with the
+       crossing in which they are made and sent as credits allow, so every
+       column falls behind and every admission phase takes a record for an
+       open crossing. One trigger in phase 2 of every crossing, and LATENCY
+       written to 4 at 520 crossings after ``ready`` rises. The run goes on
+       until the trigger pointer is four crossings behind the write pointer,
+       so every crossing closed in the slew is checked.
+   * - ``dense_walks_latency_480``
+     - Latency 480 and window 1. Columns 0, 4, 8 and 12 have a quota of zero
+       and always have a record of the current crossing waiting. Every 40
+       crossings the other twelve columns send 128 records of one crossing,
+       spread over them at random, for 20 such crossings. One trigger in
+       phase 2 of every crossing. Every record of the dense crossings must be
+       admitted, and every dense crossing whose trigger is accepted must
+       carry all 128 records. Triggers that find the queue full are lost as
+       the model expects.
+   * - ``deadline_stress``
+     - Three latencies drawn from 480 to 500 with two decreases, a random
+       window with rare changes, Poisson records at 1.5 a crossing, random
+       triggers, and dense crossings of 64 to 200 records every 40 to 80
+       crossings, about half of them triggered. RUN_CAP_DROPS must equal the
+       model.
+
 Randomized mixes
 ~~~~~~~~~~~~~~~~
 

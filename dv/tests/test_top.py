@@ -106,6 +106,8 @@ CASES = [
     ("top_deadline", "latency_drop_under_load"),
     ("top_deadline", "latency_drop_single_records"),
     ("top_deadline", "deadline_stress"),
+    ("top_deadline", "latency_drop_poisson"),
+    ("top_deadline", "dense_walks_latency_480"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),
@@ -151,6 +153,10 @@ KNOWN = {
                                          "output flowing",
     ("*", "deadline_stress"): "the slot deadline cuts a copy of a dense crossing near latency 500 with the output "
                               "flowing",
+    ("*", "latency_drop_poisson"): "the slot deadline cuts copies closed in a latency decrease from 500 to 4 under "
+                                   "full admission load with the output flowing",
+    ("*", "dense_walks_latency_480"): "the slot deadline cuts copies of 128-record crossings at latency 480 under full "
+                                      "admission load with the output flowing",
 }
 
 

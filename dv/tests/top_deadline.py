@@ -17,7 +17,7 @@ from scenario import (
     started,
     trigger_crossing,
 )
-from traffic import Traffic, TriggerTraffic, random_payload, uniform_rates
+from traffic import Traffic, TriggerTraffic, poisson, random_payload, uniform_rates
 from words import NUM_COLUMNS, NUM_SLOTS, PHASES
 
 DENSE_RECORDS_PER_COLUMN = 8
@@ -35,6 +35,12 @@ STRESS_DENSE_LOW = 64
 STRESS_DENSE_HIGH = 200
 STRESS_DENSE_GAP = (40, 80)
 STRESS_WINDOW_CHANGE = 1 / 100
+QUOTA_COLUMNS = (0, 4, 8, 12)
+POISSON_RATE = 9 / 16
+SLEW_END_LATENCY = 4
+WALK_PERIOD = 40
+WALK_RECORDS = 128
+WALK_CROSSINGS = 20
 
 
 @dataclass
@@ -353,5 +359,156 @@ async def deadline_stress(dut):
     for copy in copies:
         if is_cut(copy):
             report(env, describe(copy))
+    bench.check(not problems, "; ".join(problems))
+    await env.finish()
+
+
+# Poisson records made in phase 0 and stamped with that crossing, queued behind the column's earlier records
+class PoissonRecords(Feeder):
+    def __init__(self, env, rng):
+        super().__init__(env)
+        self.rng = rng
+
+    def _tick(self):
+        env = self.env
+        bench = env.bench
+        if not self.enabled or bench.in_reset or not bench.ready or bench.phase_of(bench.cycle + 1) != 0:
+            return
+        crossing = env.crossings_since_reset(bench.cycle + 1)
+        for column in range(NUM_COLUMNS):
+            for _ in range(poisson(self.rng, POISSON_RATE)):
+                env.columns.send(column, random_payload(self.rng), stamp=crossing % NUM_SLOTS)
+
+
+def trigger_pointer_running(env):
+    bench = env.bench
+    return env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle)) >= 0
+
+
+def slew_ended(env):
+    crossing = env.crossings_since_reset(env.bench.cycle)
+    return crossing - env.timeline.trigger_pointer(crossing) <= SLEW_END_LATENCY
+
+
+@cocotb.test()
+async def latency_drop_poisson(dut):
+    name = "latency_drop_poisson"
+    closed = {column: 0 for column in range(NUM_COLUMNS) if column not in QUOTA_COLUMNS}
+    env = await started(dut, name, (SLEW_START + 1400) * PHASES + 12000, latency=500, window=2, quotas=closed,
+                        setup=flowing)
+    bench = env.bench
+    ready_crossing = env.crossings_since_reset(bench.cycle)
+
+    # about nine records offered per crossing against six taken, so every column falls further behind
+    records = PoissonRecords(env, random.Random(named_seed(f"{name} records cedar")))
+    records.start()
+    triggers = TriggerTraffic(env, 1.0, phases=[2])
+    await bench.wait_until(lambda: trigger_pointer_running(env), 510 * PHASES, "trigger pointer running")
+    triggers.start()
+
+    # the trigger pointer closes two crossings per crossing until it is four behind
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= ready_crossing + SLEW_START,
+                           SLEW_START * PHASES, "start of the slew")
+    await env.write(ADDRESS_LATENCY, SLEW_END_LATENCY)
+    slew_from = env.crossings_since_reset(bench.cycle)
+    await bench.wait_until(lambda: slew_ended(env), 520 * PHASES, "end of the slew")
+    slew_to = env.crossings_since_reset(bench.cycle)
+
+    triggers.stop()
+    records.stop()
+    await env.drain(NUM_COLUMNS * 200 * PHASES)
+
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    problems = copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    slew_copies = [copy for copy in copies if env.timeline.reached(copy.crossing) >= slew_from]
+    cut = sorted({copy.crossing for copy in slew_copies if is_cut(copy)})
+    lags = [take.time.crossing - take.crossing for take in env.takes if take.decision == Decision.ADMIT]
+    report(env, f"{len(lags)} records admitted up to {max(lags)} crossings after their stamp, "
+                f"{len(env.events.events)} events, {len({copy.crossing for copy in copies})} crossings in them, "
+                f"{len({copy.crossing for copy in slew_copies})} closed in the slew of {slew_to - slew_from} "
+                f"crossings, {len(cut)} of them cut, cap drops {cap_drops}, crossings lost {crossings_lost}")
+    for copy in copies:
+        if is_cut(copy):
+            report(env, describe(copy))
+    bench.check(not problems, "; ".join(problems))
+    await env.finish()
+
+
+# the columns without a quota keep one record of the current crossing waiting, so admission never idles
+class Refused(Feeder):
+    def _tick(self):
+        env = self.env
+        if not self.enabled or env.bench.in_reset or not env.bench.ready:
+            return
+        for column in QUOTA_COLUMNS:
+            if env.columns.backlog(column) < 1:
+                env.columns.send(column, random_payload(env.random))
+
+
+async def start_when(env, triggers):
+    bench = env.bench
+    await bench.wait_until(lambda: trigger_pointer_running(env), 510 * PHASES, "trigger pointer running")
+    triggers.start()
+
+
+def send_walk(env, crossing, columns):
+    first = set()
+    for _ in range(WALK_RECORDS):
+        column = env.random.choice(columns)
+        env.columns.send(column, random_payload(env.random), stamp=crossing % NUM_SLOTS,
+                         phase=None if column in first else 1)
+        first.add(column)
+
+
+@cocotb.test()
+async def dense_walks_latency_480(dut):
+    name = "dense_walks_latency_480"
+    latency = 480
+    quotas = {column: 0 for column in QUOTA_COLUMNS}
+    env = await started(dut, name, (WALK_CROSSINGS * WALK_PERIOD + latency + 400) * PHASES + 12000,
+                        latency=latency, window=1, quotas=quotas, setup=flowing)
+    bench = env.bench
+    refused = Refused(env)
+    refused.start()
+    triggers = TriggerTraffic(env, 1.0, phases=[2])
+    cocotb.start_soon(start_when(env, triggers))
+
+    # 128 records of one crossing from the other twelve columns every WALK_PERIOD crossings
+    walk_columns = [column for column in range(NUM_COLUMNS) if column not in QUOTA_COLUMNS]
+    first = env.crossings_since_reset(bench.cycle) + 1
+    walks = [first + WALK_PERIOD * index for index in range(WALK_CROSSINGS)]
+    for target in walks:
+        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= target, (WALK_PERIOD + 1) * PHASES,
+                               f"crossing {target}")
+        send_walk(env, target, walk_columns)
+
+    # triggers go on until the last walk has closed
+    await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle)) > walks[-1],
+                           (latency + 8) * PHASES, "last walk closed")
+    triggers.stop()
+    refused.stop()
+    await env.drain(12000)
+
+    sent = WALK_RECORDS * len(walks)
+    admitted = sum(1 for take in env.takes if take.decision == Decision.ADMIT)
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
+    problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    walk_copies = [copy for copy in copies if copy.crossing in walks]
+    cut = sorted({copy.crossing for copy in copies if is_cut(copy)})
+    accepted = (await env.read(ADDRESS_TRIGGERS_ACCEPTED)).read_data
+    lost = (await env.read(ADDRESS_TRIGGERS_LOST)).read_data
+    report(env, f"{len(env.events.events)} events for {accepted} triggers accepted and {lost} lost, "
+                f"{len({copy.crossing for copy in copies})} crossings in them, "
+                f"{len({copy.crossing for copy in walk_copies})} of the {len(walks)} walks of {WALK_RECORDS} "
+                f"records, {len(cut)} crossings cut, cap drops {cap_drops}, crossings lost {crossings_lost}")
+    for copy in copies:
+        if is_cut(copy):
+            report(env, describe(copy))
+
+    # a trigger that finds the queue full is lost as the model expects, so only the walks in events are checked
+    bench.check(walk_copies, "no walk in the events")
     bench.check(not problems, "; ".join(problems))
     await env.finish()
