@@ -1658,23 +1658,26 @@ lite build).
 ============= ========= =========== ======================================
 build         cells     flip-flops  macros
 ============= ========= =========== ======================================
-default       118,662   16,310      63 (32 ``fakeram_256x64``,
+default       121,865   16,978      63 (32 ``fakeram_256x64``,
                                     31 ``fakeregfile_128x64``)
-lite          109,618   14,697      the same 63
+lite          113,089   15,365      the same 63
 ============= ========= =========== ======================================
 
-The trigger matcher is the largest unit, with 43,506 cells in the default
+The trigger matcher is the largest unit, with 46,692 cells in the default
 build. The three-copy check finds 36 triplicated registers with 318 bits and
 954 flip-flops, three per bit. The lite build has 318 flip-flops for them,
 one per bit.
 
 ``make timing`` times the default netlist in OpenSTA at 3,125 ps at the slow
 corner, on data pins only and with an ideal clock, and fails on negative
-setup slack. The worst setup slack is +196.2 ps, on the path from ``paddr``
-to ``prdata``, and the worst hold slack +32.3 ps, into a matcher register,
-and every unit meets the clock. This is before placement, with no wire delay. The liberty files of the
-fake macros have one typical corner, so macro paths use typical macro timing
-at every corner, in layout as well.
+setup slack. The worst setup slack is +427.1 ps, on the path from the
+round-robin pointer of the ingress arbiter to the stage-1 slot register of
+the index, and the worst hold slack +32.3 ps, from ``trigger_valid`` into a
+matcher register. Every unit meets the clock. ``prdata`` leaves a register in
+the register unit, and OpenSTA finds no path to it from ``paddr``. This is
+before placement, with no wire delay. The liberty files of the fake macros
+have one typical corner, so macro paths use typical macro timing at every
+corner, in layout as well.
 
 Gate level
 ----------
@@ -1696,6 +1699,15 @@ release times itself. The traffic cases run on seed 1, check the control
 outputs in every cycle as the reset case does, and compare every output word
 and register read with the model.
 
+The APB master of the reset case and the testbench's driver in the traffic
+cases check the timing of every transfer. A read must see ``pready`` low in
+its first access cycle and high in its second, and a write other than a
+READBACK request must complete in its first access cycle. A READBACK write
+may wait for room in the reply queue. The reset case sets up its first read
+in the first cycle after reset, so that read must complete in the third
+cycle after reset. Its WINDOW write and reads of STATUS fall while ``ready``
+is still low, where the same rules apply.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 50 34
@@ -1705,10 +1717,11 @@ and register read with the model.
      - checked
    * - ``gate_reset::reset_from_x``
      - reset from time zero for 16 cycles, APB reads from the first cycle
-       after reset, one readback request, a STATUS read every 64 cycles
+       after reset, a WINDOW write and read before ``ready`` rises, one
+       readback request, a STATUS read every 64 cycles
      - control outputs at their reset values in reset and known in every
-       cycle until 512 cycles after ``ready`` rises, the readback reply as
-       the only output word
+       cycle until 512 cycles after ``ready`` rises, the WINDOW value read
+       back, the readback reply as the only output word
    * - ``gate_traffic::traffic``
      - latency 8, window 3 and a quota of 2 for column 5, 17 records in six
        crossings with four from column 5 in one crossing, triggers on three
@@ -1731,17 +1744,17 @@ The flipped bit is deposited into the array of the ``fakeram_256x64`` model
 that holds the word, which is found by decoding the four data RAMs. Its
 bank's CORRECTED counter must count it.
 
-Both netlists pass every case. The figures below come from ``make synth``
-and ``make gate-sim`` run on the RTL before the crossing reader gained its
-queue of slot reads. They have not run on the reader that ships.
+Both netlists pass every case. The figures below come from ``make synth``,
+followed by ``make gate-sim-default`` and ``make gate-sim-lite`` on its
+netlists, at the RTL with the APB read wait state.
 
 ============= ========= ================ ============================ ==========================
 build         cells     ``ready`` rises  ``traffic``                  ``traffic_mix``
 ============= ========= ================ ============================ ==========================
-default       118,662   1,025 cycles     17 records sent, 2 refused,  298 records sent, 155
+default       121,865   1,025 cycles     17 records sent, 2 refused,  298 records sent, 155
                         after reset      27 delivered in 3 events,    delivered in 23 events,
                                          33 event words               9 overlaps, 201 event words
-lite          109,618   1,025 cycles     the same                     the same
+lite          113,089   1,025 cycles     the same                     the same
                         after reset
 ============= ========= ================ ============================ ==========================
 
@@ -1749,26 +1762,28 @@ A record is delivered once for every event whose window covers it.
 
 In both builds the control outputs (``ready``, ``column_credit``,
 ``out_valid``, ``out_channel``, ``pready``, ``pslverr``) were known in all
-1,539 cycles from the end of reset to 512 cycles after ``ready`` rose. The
-lite netlist delivered the same words as the default one.
+1,540 cycles from the end of reset to 512 cycles after ``ready`` rose. The
+reset case checked the timing of 28 reads and 2 writes, and the traffic cases
+75 and 72 accesses. The lite netlist delivered the same words as the default
+one.
 
-The wall-clock times below were measured on an 8-core machine shared with
-other jobs (load average 7 to 13), with ``make synth-default``, ``make synth-lite``,
-``make gate-sim-default`` and ``make gate-sim-lite`` run one at a time.
+The wall-clock times below were measured on an 8-core machine beside a layout
+on four cores. ``make synth`` built the two netlists one after the other, and
+the two gate simulations ran side by side.
 
 ============================ ========= =========
 step                         default   lite
 ============================ ========= =========
-``make synth-<build>``       281 s     280 s
-``make gate-sim-<build>``    325 s     296 s
-netlist build                21 s      20 s
-``reset_from_x``             87 s      90 s
-``traffic``                  79 s      79 s
-``traffic_mix``              137 s     105 s
+``make synth-<build>``       136 s     138 s
+``make gate-sim-<build>``    204 s     181 s
+netlist build                15 s      14 s
+``reset_from_x``             61 s      54 s
+``traffic``                  51 s      48 s
+``traffic_mix``              76 s      64 s
 ============================ ========= =========
 
-``make gate`` thus takes about 20 minutes for both builds, and
-``make gate-default`` about 10 minutes.
+``make gate`` thus takes about 11 minutes for both builds, and
+``make gate-default`` about 6 minutes.
 
 Only a data word receives an upset at gate level. Flips in link and index
 words and in pointer copies, which are flip-flop cells in the netlist, are
@@ -1784,13 +1799,13 @@ run and prints one table. The unit layouts sign off the paths of each unit.
 units (Whole block, below). ``make pnr UNITS="bank index"`` runs a subset, and
 ``make pnr-report`` prints the table again. Every unit runs from the same
 ``syn/pnr/config.mk`` and ``syn/pnr/khb_pnr.sdc``, and the make variable
-``KHB_UNIT`` selects the unit. The full design has 118,662 cells after
+``KHB_UNIT`` selects the unit. The full design has 121,865 cells after
 ``make synth``, past the 40,000 cells that one layout can take, so the block
 is laid out unit by unit. A unit whose ports are interfaces is laid out
 through a wrapper in ``syn/pnr/`` (``khb_<unit>_flat``) that gives each
 interface signal its own port, with the widths and parameters that the unit
 has in ``khb_top``. The four banks are the same module, so one bank stands
-for the four. The trigger matcher has 43,506 cells at full size, so it is
+for the four. The trigger matcher has 46,692 cells at full size, so it is
 laid out whole with a trigger queue of 8 entries instead of 32. The package
 takes that depth when ``KHB_LAYOUT_SIZE`` is defined, which only the layout
 configuration of the matcher does, and the matcher then has 37,603 cells

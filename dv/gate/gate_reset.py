@@ -2,7 +2,7 @@ import cocotb
 
 from bench import CLOCK_PERIOD_PS
 from gate_start import CheckFailed, StartCheck, known
-from scenario import ADDRESS_ID, ADDRESS_READBACK, ADDRESS_STATUS, ID_VALUE
+from scenario import ADDRESS_ID, ADDRESS_READBACK, ADDRESS_STATUS, ADDRESS_WINDOW, ID_VALUE
 from words import (
     CHANNEL_SERVICE,
     COLUMN_CREDITS,
@@ -27,15 +27,21 @@ CYCLES_AFTER_READY = 512
 STATUS_INTERVAL = 64
 ADDRESS_UNMAPPED = 0x008
 READBACK_DELAY = 16
+WINDOW_WRITTEN = 2
 
 
 class ResetCheck(StartCheck):
     def __init__(self, dut):
         super().__init__(dut, CLOCK_PERIOD_PS, RESET_CYCLES, CONTROL_OUTPUTS, INPUTS, RESET_VALUES,
-                         address_id=ADDRESS_ID, id_value=ID_VALUE, address_unmapped=ADDRESS_UNMAPPED)
+                         address_id=ADDRESS_ID, id_value=ID_VALUE, address_unmapped=ADDRESS_UNMAPPED,
+                         read_wait=True, address_readback=ADDRESS_READBACK)
         self.credits_due = [0, 0]
         self.service_words = []
         self.readback_queued = False
+
+        # a configuration write and its read while the banks relink
+        self.submit(True, ADDRESS_WINDOW, WINDOW_WRITTEN)
+        self.submit(False, ADDRESS_WINDOW, expected=WINDOW_WRITTEN)
 
     def drive_links(self):
         for channel, port in ((0, self.dut.out_credit_event), (1, self.dut.out_credit_service)):
@@ -110,6 +116,8 @@ async def reset_from_x(dut):
     check.check_accesses()
     check.check_readback()
     dut._log.info("RESULT reset_from_x: unknown before the first edge %s, reset values in all %d reset cycles, "
-                  "%s known in all %d cycles from the end of reset to %d cycles after ready rose (cycle %d)",
+                  "%s known in all %d cycles from the end of reset to %d cycles after ready rose (cycle %d), "
+                  "%d APB reads with one wait cycle and %d writes checked",
                   ", ".join(check.unknown_at_start), RESET_CYCLES, ", ".join(CONTROL_OUTPUTS), check.checked,
-                  CYCLES_AFTER_READY, check.ready_rise)
+                  CYCLES_AFTER_READY, check.ready_rise, sum(not access["write"] for access in check.completed),
+                  sum(access["write"] for access in check.completed))

@@ -17,7 +17,7 @@ class StartCheck:
     """A netlist started from X, held in reset, then run with one APB master and the links of a subclass."""
 
     def __init__(self, dut, clock_period_ps, reset_cycles, control_outputs, inputs, reset_values, address_id,
-                 id_value, address_unmapped):
+                 id_value, address_unmapped, read_wait=False, address_readback=None):
         self.dut = dut
         self.log = dut._log
         self.clock_period_ps = clock_period_ps
@@ -27,6 +27,8 @@ class StartCheck:
         self.reset_values = reset_values
         self.address_id = address_id
         self.address_unmapped = address_unmapped
+        self.read_wait = read_wait
+        self.address_readback = address_readback
         self.cycle = 0
         self.after = None
         self.ready_rise = None
@@ -71,9 +73,16 @@ class StartCheck:
         dut.penable.value = 0
 
     def sample_apb(self, values):
-        if self.access_stage != "access" or values["pready"] == 0:
+        if self.access_stage != "access":
             return
         access = self.access
+        first = "access" not in access
+        if first:
+            access["access"] = self.after
+        if self.read_wait:
+            self.check_wait(access, first, values["pready"])
+        if values["pready"] == 0:
+            return
         access["complete"] = self.after
         access["error"] = values["pslverr"]
         if not access["write"]:
@@ -84,6 +93,17 @@ class StartCheck:
         self.completed.append(access)
         self.access = None
         self.access_stage = None
+
+    # a read waits one cycle, and only a READBACK write may wait, for room in the reply queue
+    def check_wait(self, access, first, ready):
+        address = access["address"]
+        if not access["write"]:
+            if first and ready:
+                self.fail(f"read of {address:#05x} completed in its first access cycle")
+            if not first and not ready:
+                self.fail(f"pready low in the second access cycle of the read of {address:#05x}")
+        elif not ready and address != self.address_readback:
+            self.fail(f"pready low in the first access cycle of the write to {address:#05x}")
 
     # per cycle
     def sample(self):
@@ -148,9 +168,10 @@ class StartCheck:
         if self.access is not None or self.accesses:
             raise CheckFailed("an APB access did not complete")
         first = self.completed[0]
-        if first["address"] != self.address_id or first["start"] != 0 or first["complete"] != 1:
+        complete = 2 if self.read_wait else 1
+        if first["address"] != self.address_id or first["start"] != 0 or first["complete"] != complete:
             raise CheckFailed(f"first ID read started {first['start']} and completed {first['complete']}, "
-                              "expected 0 and 1")
+                              f"expected 0 and {complete}")
         for access in self.completed:
             address = access["address"]
             if access["error"] != (address == self.address_unmapped):

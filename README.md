@@ -99,7 +99,7 @@ cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is 
 | `make pnr-cluster` | OpenROAD layout of the whole compressor | no |
 
 Synthesis, timing, gate level and layout belong to the release sign-off and take from minutes to hours, so they stay
-out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 118,662 cells, so
+out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 121,865 cells, so
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). The unit layouts give the far side of every port one third
@@ -124,8 +124,8 @@ below.
 | entry ghost | every entry fact of both banks bounded to 30 cycles from reset | `make formal-entry` |
 | mutants | 33 rows of the hit buffer, 31 killed, M19 waived, M33 equivalent | `make mutants` |
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
-| clock, 320 MHz | setup slack +196.2 ps and hold +32.3 ps before placement | `make timing` |
-| gate level | both netlists from X, control outputs known in every cycle after reset, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
+| clock, 320 MHz | setup slack +427.1 ps and hold +32.3 ps before placement | `make timing` |
+| gate level | both netlists from X, control outputs known in every cycle after reset, APB reads with their one wait state and writes other than READBACK without one, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
 | layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
 | layout of the whole block, 320 MHz | flat through global routing before the APB read wait state, 131,530 cells, setup -138.3 ps at WC on the APB read path from `paddr` to `prdata`, +10.6 ps on the worst path across units (ingress to index), hold +60.2 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
 
@@ -194,8 +194,7 @@ The cluster compressor, with the targets of its specification:
   138.3 ps on that path.
 - Layout at the RTL that ships: the registers (11,861 cells, setup +21.1 ps and hold +65.3 ps at WC) and the matcher
   with its queue of slot reads (41,292 cells, +85.1 / +46.5 ps at WC, +579.5 / +16.1 ps at BC) are laid out at the RTL
-  that ships, with no DRC (`make pnr`). `make synth`, `make timing` and `make gate` have not run on these two changes,
-  and the gate-level APB drivers in `dv/gate/` do not check the read wait state.
+  that ships, with no DRC (`make pnr`).
 
 Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered
 record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
