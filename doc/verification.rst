@@ -234,6 +234,22 @@ CROSSINGS_LOST must read zero unless the row says otherwise.
        admitted, and every dense crossing whose trigger is accepted must
        carry all 128 records. Triggers that find the queue full are lost as
        the model expects.
+   * - ``catch_up_only_when_behind``
+     - Latency 20 and window 1, every column backlogged with records stamped
+       with the crossing in which they are sent, and one trigger in phase 7
+       of every crossing for 300 crossings. The reader never falls two
+       crossings behind the trigger pointer, so no phase 2 may be a catch-up
+       cycle. ``column_credit`` must show a take in every admission phase of
+       the 300 crossings, and every event is compared with the model.
+       Triggers that find the queue full are lost as the model expects.
+   * - ``one_bank_crossing_latency_480``
+     - Latency 480 and window 1. In each of 128 crossings four columns send
+       one record each in phase 0, four columns further on every crossing, so
+       admission takes them in phases 1 to 4 and the bank pointer is back at
+       the same bank for the first take of every crossing. That record is
+       stamped with one open crossing, which collects 128 records in one bank.
+       The columns and phases of every take are checked, and one trigger for
+       the crossing must deliver all 128 records.
    * - ``deadline_stress``
      - Three latencies drawn from 480 to 500 with two decreases, a random
        window with rare changes, Poisson records at 1.5 a crossing, random

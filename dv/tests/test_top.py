@@ -108,6 +108,8 @@ CASES = [
     ("top_deadline", "deadline_stress"),
     ("top_deadline", "latency_drop_poisson"),
     ("top_deadline", "dense_walks_latency_480"),
+    ("top_deadline", "catch_up_only_when_behind"),
+    ("top_deadline", "one_bank_crossing_latency_480"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),
@@ -157,6 +159,8 @@ KNOWN = {
                                    "full admission load with the output flowing",
     ("*", "dense_walks_latency_480"): "the slot deadline cuts copies of 128-record crossings at latency 480 under full "
                                       "admission load with the output flowing",
+    ("*", "one_bank_crossing_latency_480"): "the slot deadline cuts the walk of 128 records of one crossing in one "
+                                            "bank at latency 480 with the output flowing",
 }
 
 

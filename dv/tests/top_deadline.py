@@ -41,6 +41,15 @@ SLEW_END_LATENCY = 4
 WALK_PERIOD = 40
 WALK_RECORDS = 128
 WALK_CROSSINGS = 20
+ADMISSION_PHASES = (7, 0, 1, 2, 3, 4)
+CATCH_UP_PHASE = 2
+CATCH_UP_LATENCY = 20
+CATCH_UP_CROSSINGS = 300
+BACKLOG_CROSSINGS = 2
+ONE_BANK_LATENCY = 480
+ONE_BANK_RECORDS = 128
+ONE_BANK_BATCH = 4
+ONE_BANK_PHASES = (1, 2, 3, 4)
 
 
 @dataclass
@@ -510,5 +519,134 @@ async def dense_walks_latency_480(dut):
 
     # a trigger that finds the queue full is lost as the model expects, so only the walks in events are checked
     bench.check(walk_copies, "no walk in the events")
+    bench.check(not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def catch_up_only_when_behind(dut):
+    name = "catch_up_only_when_behind"
+    env = await started(dut, name, (CATCH_UP_CROSSINGS + 200) * PHASES + 12000, latency=CATCH_UP_LATENCY,
+                        window=1, setup=flowing)
+    bench = env.bench
+
+    # every column backlogged with records of the current crossing, and one trigger in phase 7 of every crossing
+    backlog = Backlog(env)
+    backlog.start()
+    triggers = TriggerTraffic(env, 1.0, phases=[PHASES - 1])
+    triggers.start()
+    first = env.crossings_since_reset(bench.cycle) + BACKLOG_CROSSINGS
+    last = first + CATCH_UP_CROSSINGS - 1
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) > last,
+                           (CATCH_UP_CROSSINGS + BACKLOG_CROSSINGS + 1) * PHASES, "end of the measured span")
+    triggers.stop()
+    backlog.stop()
+    await env.drain(12000)
+
+    # the reader never falls two crossings behind, so no phase 2 is a catch-up cycle
+    taken = {take.time for take in env.takes if first <= take.time.crossing <= last}
+    late = sum(1 for take in env.takes if first <= take.time.crossing <= last and take.decision == Decision.LATE)
+    empty = [(crossing, phase) for crossing in range(first, last + 1) for phase in ADMISSION_PHASES
+             if (crossing, phase) not in taken]
+    empty_catch_up = sum(1 for _, phase in empty if phase == CATCH_UP_PHASE)
+
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    accepted = (await env.read(ADDRESS_TRIGGERS_ACCEPTED)).read_data
+    lost = (await env.read(ADDRESS_TRIGGERS_LOST)).read_data
+    problems = []
+    if empty:
+        crossing, phase = empty[0]
+        problems.append(f"{len(empty)} admission phases without a take, first phase {phase} of crossing "
+                        f"{crossing % NUM_SLOTS}")
+    if late:
+        problems.append(f"{late} late records in the measured span")
+    problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    phases = CATCH_UP_CROSSINGS * len(ADMISSION_PHASES)
+    span = range(env.crossing_cycle(first), env.crossing_cycle(last + 1))
+    busy = sum(1 for cycle in env.receiver.event.word_cycles if cycle in span) / len(span)
+    lag = max((copy.summary_lag for copy in copies), default=0)
+    report(env, f"{CATCH_UP_CROSSINGS} crossings measured, {len(empty)} of {phases} admission phases and "
+                f"{empty_catch_up} of {CATCH_UP_CROSSINGS} phase-2 cycles without a take, "
+                f"{len(env.events.events)} events for {accepted} triggers accepted and {lost} lost, event words in "
+                f"{busy:.1%} of the cycles, summary at most {lag} crossings after its crossing, cap drops {cap_drops}, "
+                f"crossings lost {crossings_lost}")
+    for copy in copies:
+        if is_cut(copy):
+            report(env, describe(copy))
+    bench.check(copies, "no crossing in the events")
+    bench.check(not problems, "; ".join(problems))
+    await env.finish()
+
+
+# Four takes a crossing, one per bank, bring the bank pointer back to the same bank for the first take of every
+# crossing. The columns move on by four every crossing, so round robin takes the lowest of them first, and that
+# record carries the stamp of the dense crossing. The rest of the first batch is stamped a crossing earlier, so
+# that no record of the dense crossing goes to another bank.
+def send_batch(env, index, dense):
+    low = (ONE_BANK_BATCH * index) % NUM_COLUMNS
+    for column in range(low, low + ONE_BANK_BATCH):
+        stamp = None
+        if column == low:
+            stamp = dense % NUM_SLOTS
+        elif index == 0:
+            stamp = (dense - 1) % NUM_SLOTS
+        env.columns.send(column, random_payload(env.random), stamp=stamp, phase=0)
+
+
+def batch_problems(env, dense):
+    problems = []
+    for index in range(ONE_BANK_RECORDS):
+        crossing = dense + index
+        low = (ONE_BANK_BATCH * index) % NUM_COLUMNS
+        expected = list(zip(range(low, low + ONE_BANK_BATCH), ONE_BANK_PHASES))
+        takes = [take for take in env.takes if take.time.crossing == crossing]
+        seen = [(take.column, take.time.phase) for take in takes]
+        if seen != expected:
+            problems.append(f"crossing {crossing % NUM_SLOTS} took columns and phases {seen}, expected {expected}")
+        elif takes[0].crossing != dense:
+            problems.append(f"the first take of crossing {crossing % NUM_SLOTS} is not for crossing "
+                            f"{dense % NUM_SLOTS}")
+    return problems
+
+
+@cocotb.test()
+async def one_bank_crossing_latency_480(dut):
+    name = "one_bank_crossing_latency_480"
+    latency = ONE_BANK_LATENCY
+    env = await started(dut, name, (ONE_BANK_RECORDS + latency + 200) * PHASES + 12000, latency=latency, window=1,
+                        setup=flowing)
+    bench = env.bench
+
+    # one record of column 15 first, so that round robin starts the first batch at column 0
+    lead = env.crossings_since_reset(bench.cycle) + 2
+    dense = lead + 1
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= lead, 3 * PHASES, "lead crossing")
+    env.columns.send(NUM_COLUMNS - 1, random_payload(env.random), phase=0)
+
+    # one record of the dense crossing first in each of 128 crossings
+    for index in range(ONE_BANK_RECORDS):
+        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= dense + index, 2 * PHASES,
+                               f"crossing {dense + index}")
+        send_batch(env, index, dense)
+    await bench.wait_until(env.columns.idle, 4 * PHASES, "last batch taken")
+
+    # one trigger for the dense crossing, whose walk stays in one bank
+    tag = await trigger_crossing(env, dense, phase=2)
+    await env.drain(12000)
+
+    admitted = sum(1 for take in env.takes if take.crossing == dense and take.decision == Decision.ADMIT)
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    problems = batch_problems(env, dense)
+    if admitted != ONE_BANK_RECORDS:
+        problems.append(f"the model admits {admitted} of {ONE_BANK_RECORDS} records of crossing {dense % NUM_SLOTS}")
+    problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    for copy in copies:
+        report(env, f"{admitted} records of one crossing, each the first take of its crossing, "
+                    f"{describe(copy)}, {'cut' if is_cut(copy) else 'not cut'}, cap drops {cap_drops}, "
+                    f"crossings lost {crossings_lost}")
+    bench.check([copy.tag for copy in copies] == [tag], f"events of tags {[copy.tag for copy in copies]}, expected "
+                                                        f"one of tag {tag}")
     bench.check(not problems, "; ".join(problems))
     await env.finish()
