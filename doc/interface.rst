@@ -155,15 +155,18 @@ PROTOCOL_ERRORS stays exact until it saturates. While ``ready`` is low the
 column FIFOs are empty.
 
 Admission takes at most one record per cycle, from the column FIFOs in round
-robin, and only in the six admission phases 7, 0, 1, 2, 3 and 4. A record is
-therefore never taken in phases 5 and 6, and at most six records are taken per
-crossing. ``column_credit[c]`` is high exactly one cycle after admission takes a
-record of column c, whatever admission decides, so a refusal never stalls a
-column. Records of one column are taken in the order they were sent, and
-admission decides records in the order it takes them. Every decision includes
-the effect of all records taken before it. A record for an open crossing can
-wait at the head of admission for a free entry of a bank, as described under
-Free entries, and the other columns wait behind it.
+robin, and only in the admission phases 7, 0, 1, 2, 3 and 4. A phase 2 in which
+the crossing reader asks for the slot of a crossing two or more crossings behind
+the trigger pointer is a catch-up cycle of the reader instead (see Run cap and
+slot deadline), and it is not an admission phase. A record is therefore never
+taken in phases 5 and 6 or in a catch-up cycle, and at most six records are
+taken per crossing. ``column_credit[c]`` is high exactly one cycle after
+admission takes a record of column c, whatever admission decides, so a refusal
+never stalls a column. Records of one column are taken in the order they were
+sent, and admission decides records in the order it takes them. Every decision
+includes the effect of all records taken before it. A record for an open
+crossing can wait at the head of admission for a free entry of a bank, as
+described under Free entries, and the other columns wait behind it.
 
 Record format
 ~~~~~~~~~~~~~
@@ -464,10 +467,10 @@ summary of the event that covers the crossing is on ``out_data``.
 Release owns the index in the settle phase and is served first in every cycle
 that its owner leaves unused. A due release therefore starts in the first cycle
 that is a settle phase, an admission phase in which no record for an open
-crossing is taken (a late record does not read the index), or a phase 6 that
-the crossing reader leaves unused. A crossing that no trigger
-covers is released in the settle-phase cycle of the crossing in which the
-trigger pointer passed it, unless earlier releases are still pending.
+crossing is taken (a late record does not read the index), or a phase 6 that the
+crossing reader leaves unused. A catch-up cycle goes to the reader. A crossing
+that no trigger covers is released in the settle-phase cycle of the crossing in
+which the trigger pointer passed it, unless earlier releases are still pending.
 
 A release that starts in cycle g reads the slot and moves the expiry pointer
 on at the end of cycle a = g+3. It returns the records of the crossing to the
@@ -642,7 +645,17 @@ of its uncopied records get their truncation bits. A copy counts as started
 once the reader's read of the slot has been granted. The reader reads the slot
 of a covered crossing from the settle phase after the crossing closes, whether
 or not the event buffer has room, and holds up to four slots read ahead of the
-walk in progress. A crossing is therefore lost only when its slot read is not
+walk in progress. It asks for a slot whenever a run is known, its crossing has
+closed and the read-ahead has room. It has one slot read in flight, and a
+read granted in cycle g can be followed by a request in cycle g+3. The reader
+is served in phase 6, in every catch-up cycle, and in any cycle that release
+and admission leave unused, after release and ahead of the scrubber. A
+catch-up cycle is a phase 2 in which the reader asks for the slot of a
+crossing c with trigger − c ≥ 2 (mod 512), so the crossing at the trigger
+pointer and the one before it wait for phase 6. A reader whose read-ahead has
+room and that has fallen two crossings behind the trigger pointer therefore
+gets two slot reads per crossing, in phases 2 and 6, while admission takes at
+most five records in that crossing. A crossing is therefore lost only when its slot read is not
 granted before the deadline. It is then marked lost, with no records, all 16
 truncation bits and the crossing_lost flag in the summary, and counted in
 CROSSINGS_LOST. Records that a cut copy never reached are not counted in
@@ -756,6 +769,7 @@ shared pool                        3,072 entries
 threshold factors                  1/16, 1/8, 1/4, 1/2, 1, 2, 4, 8
 records per column and crossing    63
 records taken per crossing         6 (phases 7, 0, 1, 2, 3, 4)
+catch-up phase of the reader       2
 latency                            4 to 500 crossings
 window                             1 to 4 crossings
 trigger queue                      32 triggers
@@ -875,6 +889,9 @@ trigger while the queue frees an entry            accepted or lost, as given und
 admission and release of one column in one cycle  both take effect, and usage and shared never miss an update. A take in cycle t sees every return issued up to cycle t+1, as given under Usage return.
 recount step and an update of the same column     both count, so the recount ends with the exact sum
 last bank leaves service while a record waits     the record is taken in the next admission phase and refused
+catch-up cycle and a waiting record               the record is not taken in the catch-up cycle. It can be taken from phase 3, and a take in phase 7 is decided with the configuration of the next crossing as usual.
+catch-up cycle and a due release                  the reader is served. Release starts in a later cycle that it is given.
+catch-up cycle and an index scrub                 the reader is served. The scrubber waits for a cycle that no other client uses.
 splice, append and read on one bank               splice first, then append, read and prefetch pop, except that an append that has waited a cycle goes before the splice, so every append is written within two cycles of its issue
 scrub write-back and append to one word           the write-back is dropped because the word was written after the scrub read, and the appended word stays
 scrub write-back and splice onto the word         the write-back is dropped and the new link of the free-list tail stays

@@ -344,7 +344,9 @@ module khb_reader_copy_harness
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (issue_mine && bank_read_valid[bank]) begin
           assert (reads_done[bank] < listed_count[bank]);
-          assert (bank_read_entry[bank] == expected_entry[bank]);
+          assert (bank_read_entry[bank] == ((response_mine && !bank_response_link_error[bank] &&
+                  u_reader.pipe2.bank == BANK_W'(bank)) ? bank_response_link[bank].next :
+                  expected_entry[bank]));
         end
       end
 

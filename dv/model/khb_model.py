@@ -22,8 +22,9 @@ checks the output.  The free points are these:
   ``RELEASE_SPACING`` cycles after the previous release and not before
   ``ready``, and it takes the first cycle from then on that is a settle
   phase or an admission phase without a take.  Phase 6 may also be given to
-  it when the reader leaves it, which the model cannot see, so the earliest
-  and latest start can differ by a cycle.  A crossing that a trigger covers
+  it when the reader leaves it, and a phase 2 without a take may have gone
+  to the reader instead, which the model cannot see, so the earliest and
+  latest start can differ by a few cycles.  A crossing that a trigger covers
   waits for its copy, which the model bounds only by the first summary
   covering it, so until that summary has been seen its release and every
   later one is open and decisions near a quota, reserve or pool edge come
@@ -125,6 +126,7 @@ CROSSING_MASK = NUM_SLOTS - 1
 PHASES = 8
 SETTLE_PHASE = 5
 ADMISSION_PHASES = (7, 0, 1, 2, 3, 4)
+CATCH_UP_PHASE = 2
 LATENCY_MIN = 4
 LATENCY_MAX = 500
 LATENCY_RESET = 100
@@ -826,7 +828,8 @@ class KhbModel:
             return None
         for cycle in range(int(floor), limit + 1):
             phase = cycle % PHASES
-            if phase == SETTLE_PHASE or (phase in ADMISSION_PHASES and cycle not in self.take_cycles):
+            if phase == SETTLE_PHASE or (phase in ADMISSION_PHASES and phase != CATCH_UP_PHASE
+                                         and cycle not in self.take_cycles):
                 return cycle
         return None
 

@@ -154,11 +154,7 @@ KNOWN = {
     ("*", "dense_crossing_latency_492"): "the slot deadline cuts the copy of 128 records of one crossing with the "
                                          "output flowing",
     ("*", "deadline_stress"): "the slot deadline cuts a copy of a dense crossing near latency 500 with the output "
-                              "flowing",
-    ("*", "latency_drop_poisson"): "the slot deadline cuts copies closed in a latency decrease from 500 to 4 under "
-                                   "full admission load with the output flowing",
-    ("*", "dense_walks_latency_480"): "the slot deadline cuts copies of 128-record crossings at latency 480 under full "
-                                      "admission load with the output flowing",
+                              "flowing, or its walk past the run cap, which leaves records uncounted in RUN_CAP_DROPS",
     ("*", "one_bank_crossing_latency_480"): "the slot deadline cuts the walk of 128 records of one crossing in one "
                                             "bank at latency 480 with the output flowing",
 }

@@ -112,7 +112,7 @@ module khb_admission
   // whatever the entry go through to be counted. The last still reserve an entry when one is
   // there.
   assign any_free = |(bank_in_service & (bank_has_free | usage_bus.splice_coming));
-  assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE;
+  assign frame_cycle = phase != RELEASE_PHASE && phase != READER_PHASE && !index_bus.read_yield;
   assign placeable = offered_open && !entry_needless[offered.column];
   assign record_bus.ready = frame_cycle && (reservation_valid || !any_free || !placeable);
   assign take = record_bus.valid && record_bus.ready;

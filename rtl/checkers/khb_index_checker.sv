@@ -10,6 +10,7 @@ module khb_index_checker
     input logic clearing,
     input logic [CROSSING_W-1:0] write_ptr,
     input logic [CROSSING_W-1:0] expiry_ptr,
+    input logic [CROSSING_W-1:0] trigger_ptr,
     input logic [PHASE_W-1:0] frame_phase,
     input logic [NUM_CLIENTS-1:0] read_request,
     input logic [NUM_CLIENTS-1:0][CROSSING_W-1:0] read_slot,
@@ -37,6 +38,7 @@ module khb_index_checker
   localparam int HISTORY_DEPTH = 3;
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
+  localparam logic [PHASE_W-1:0] CATCH_UP = PHASE_W'(CATCH_UP_PHASE);
 
   // A check that looks back n cycles waits until rst_n has been high for n cycles, because the
   // read stages still show the state from before the reset during a reset cycle.
@@ -65,8 +67,11 @@ module khb_index_checker
       scrub_zero_request && store_data == '0;
 
   logic admission_frame;
+  logic catch_up;
 
   assign admission_frame = frame_phase != RELEASE_PHASE && frame_phase != READER_PHASE;
+  assign catch_up = !clearing && frame_phase == CATCH_UP && read_request[CLIENT_READER] &&
+      CROSSING_W'(trigger_ptr - read_slot[CLIENT_READER]) >= CROSSING_W'(CATCH_UP_DISTANCE);
 
   // frame
   one_grant :
@@ -84,8 +89,15 @@ module khb_index_checker
 
   admission_cycle_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !clearing && admission_frame && read_request[CLIENT_ADMISSION] |->
+      !clearing && admission_frame && !catch_up && read_request[CLIENT_ADMISSION] |->
       read_grant[CLIENT_ADMISSION]);
+
+  catch_up_cycle_served :
+  assert property (@(posedge clk) disable iff (!rst_n) catch_up |-> read_grant[CLIENT_READER]);
+
+  admission_yields_catch_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      catch_up |-> !read_request[CLIENT_ADMISSION]);
 
   release_cycle_served :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,7 +111,7 @@ module khb_index_checker
 
   idle_cycle_passed_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !clearing && !(admission_frame && read_request[CLIENT_ADMISSION]) &&
+      !clearing && !(admission_frame && !catch_up && read_request[CLIENT_ADMISSION]) &&
       (read_request & ~(NUM_CLIENTS'(1) << CLIENT_ADMISSION)) != '0 |-> read_grant != '0);
 
   // read and write timing per client
@@ -284,6 +296,7 @@ endmodule
 
 bind khb_crossing_index khb_index_checker u_checker (
     .*,
-    .write_ptr (time_bus.write_ptr),
-    .expiry_ptr(time_bus.expiry_ptr)
+    .write_ptr  (time_bus.write_ptr),
+    .expiry_ptr (time_bus.expiry_ptr),
+    .trigger_ptr(time_bus.trigger_ptr)
 );

@@ -141,9 +141,13 @@ module khb_reader_copy_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         bank_read_valid[bank] |-> reads[issue_parity][bank] < listed[issue_parity][bank]);
 
+    // a read issued as the previous response of its bank arrives takes that response's link
     read_follows_links :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        bank_read_valid[bank] |-> bank_read_entry[bank] == expected_entry[issue_parity][bank]);
+        bank_read_valid[bank] |-> bank_read_entry[bank] == ((response_valid &&
+        response_parity == issue_parity && response_bank == BANK_W'(bank) &&
+        !bank_response_link_error[bank]) ? bank_response_link[bank].next :
+        expected_entry[issue_parity][bank]));
   end
 
   // a kept record is written once, as the bank gave it

@@ -42,6 +42,8 @@ package khb_pkg;
   localparam int PHASES = 8;
   localparam int PHASE_W = $clog2(PHASES);
   localparam int SETTLE_PHASE = 5;
+  localparam int CATCH_UP_PHASE = 2;
+  localparam int CATCH_UP_DISTANCE = 2;
   localparam int LATENCY_MIN = 4;
   localparam int WINDOW_MAX = 4;
   localparam int WINDOW_W = $clog2(WINDOW_MAX);

@@ -30,6 +30,7 @@ module khb_crossing_index
 
   localparam logic [PHASE_W-1:0] RELEASE_PHASE = PHASE_W'(SETTLE_PHASE);
   localparam logic [PHASE_W-1:0] READER_PHASE = PHASE_W'(SETTLE_PHASE + 1);
+  localparam logic [PHASE_W-1:0] CATCH_UP = PHASE_W'(CATCH_UP_PHASE);
 
   // client ports as arrays
   logic [NUM_CLIENTS-1:0] read_request;
@@ -96,16 +97,30 @@ module khb_crossing_index
   logic [PHASE_W-1:0] frame_phase;
   logic admission_frame;
   logic reader_frame;
+  logic reader_catch_up;
 
   assign frame_phase = time_bus.phase;
   assign admission_frame = frame_phase != RELEASE_PHASE && frame_phase != READER_PHASE;
   assign reader_frame = frame_phase == READER_PHASE;
 
+  // A reader whose waiting slot read is two or more crossings behind the trigger pointer has
+  // fallen behind the crossings that close, so admission gives it the catch-up phase and takes no
+  // record in it. A read for the crossing that closed last waits for the reader's own phase.
+  assign reader_catch_up = !clearing && frame_phase == CATCH_UP && read_request[CLIENT_READER] &&
+      CROSSING_W'(time_bus.trigger_ptr - read_slot[CLIENT_READER]) >=
+      CROSSING_W'(CATCH_UP_DISTANCE);
+  assign admission_bus.read_yield = reader_catch_up;
+  assign release_bus.read_yield = 1'b0;
+  assign reader_bus.read_yield = 1'b0;
+  assign scrub_bus.read_yield = 1'b0;
+
   // an idle owner passes its cycle to release, reader and scrubber in turn
   always_comb begin
     read_grant = '0;
     if (!clearing) begin
-      if (admission_frame && read_request[CLIENT_ADMISSION]) begin
+      if (reader_catch_up) begin
+        read_grant[CLIENT_READER] = 1'b1;
+      end else if (admission_frame && read_request[CLIENT_ADMISSION]) begin
         read_grant[CLIENT_ADMISSION] = 1'b1;
       end else if (reader_frame && read_request[CLIENT_READER]) begin
         read_grant[CLIENT_READER] = 1'b1;

@@ -7,6 +7,9 @@ interface khb_index_if;
   logic [CROSSING_W-1:0] read_slot;
   logic read_grant;
 
+  // the crossing reader is served ahead of the client in this cycle
+  logic read_yield;
+
   // corrected and forwarded slot, two cycles after the grant
   logic read_valid;
   slot_t read_data;
@@ -23,6 +26,7 @@ interface khb_index_if;
       input read_request,
       input read_slot,
       output read_grant,
+      output read_yield,
       output read_valid,
       output read_data,
       output read_uncorrectable,
@@ -37,6 +41,7 @@ interface khb_index_if;
       output read_request,
       output read_slot,
       input read_grant,
+      input read_yield,
       input read_valid,
       input read_data,
       input read_uncorrectable,
@@ -51,6 +56,7 @@ interface khb_index_if;
       input read_request,
       input read_slot,
       input read_grant,
+      input read_yield,
       input read_valid,
       input read_data,
       input read_uncorrectable,

@@ -231,6 +231,7 @@ module khb_crossing_reader
       !(pipe2.valid && pipe2.parity == drain_parity);
 
   // issue one bank read per cycle
+  logic [NUM_BANKS-1:0] link_back;
   logic [NUM_BANKS-1:0] eligible;
   logic [NUM_BANKS-1:0] bank_grant;
   logic [BANK_W-1:0] grant_index;
@@ -244,7 +245,7 @@ module khb_crossing_reader
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       eligible[bank] = issue_valid && !issue_deadline && issue_remaining[bank] != '0 &&
-          !bank_inflight[bank] && bank_read_ready[bank];
+          (!bank_inflight[bank] || link_back[bank]) && bank_read_ready[bank];
     end
   end
 
@@ -273,7 +274,11 @@ module khb_crossing_reader
     end
   end
 
-  assign bank_read_entry = issue_next;
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_read_entry[bank] = link_back[bank] ? bank_response_link[bank].next : issue_next[bank];
+    end
+  end
 
   // response of the read issued two cycles ago
   record_t response_record;
@@ -291,6 +296,14 @@ module khb_crossing_reader
   assign response_mine = pipe2.valid && issue_valid && pipe2.parity == issue_parity;
   assign response_written = pipe2.valid && pipe2.keep && !response_link_error;
   assign response_capped = pipe2.valid && !pipe2.keep && !response_link_error;
+
+  // A bank whose response arrives now can be read again in this cycle, from the link word
+  // that its stage two holds, so a walk on one bank takes two cycles a record.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      link_back[bank] = response_mine && !response_link_error && pipe2.bank == BANK_W'(bank);
+    end
+  end
 
   // cap of a run
   logic [CAP_W-1:0] slot_cap;

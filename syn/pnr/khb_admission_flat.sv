@@ -23,6 +23,7 @@ module khb_admission_flat
     output logic index_read_request,
     output logic [CROSSING_W-1:0] index_read_slot,
     input logic index_read_grant,
+    input logic index_read_yield,
     input logic index_read_valid,
     input slot_t index_read_data,
     input slot_select_t index_read_uncorrectable,
@@ -90,6 +91,7 @@ module khb_admission_flat
   assign index_read_request = index_bus.read_request;
   assign index_read_slot = index_bus.read_slot;
   assign index_bus.read_grant = index_read_grant;
+  assign index_bus.read_yield = index_read_yield;
   assign index_bus.read_valid = index_read_valid;
   assign index_bus.read_data = index_read_data;
   assign index_bus.read_uncorrectable = index_read_uncorrectable;

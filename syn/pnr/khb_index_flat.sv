@@ -18,6 +18,7 @@ module khb_index_flat
     input logic [CLIENTS-1:0] read_request,
     input logic [CLIENTS-1:0][CROSSING_W-1:0] read_slot,
     output logic [CLIENTS-1:0] read_grant,
+    output logic [CLIENTS-1:0] read_yield,
     output logic [CLIENTS-1:0] read_valid,
     output slot_t [CLIENTS-1:0] read_data,
     output slot_select_t [CLIENTS-1:0] read_uncorrectable,
@@ -46,6 +47,7 @@ module khb_index_flat
     assign client_bus[client].read_request = read_request[client];
     assign client_bus[client].read_slot = read_slot[client];
     assign read_grant[client] = client_bus[client].read_grant;
+    assign read_yield[client] = client_bus[client].read_yield;
     assign read_valid[client] = client_bus[client].read_valid;
     assign read_data[client] = client_bus[client].read_data;
     assign read_uncorrectable[client] = client_bus[client].read_uncorrectable;

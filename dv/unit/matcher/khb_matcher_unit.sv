@@ -89,6 +89,7 @@ module khb_matcher_unit
   assign index_read_request = index_bus.read_request;
   assign index_read_slot = index_bus.read_slot;
   assign index_bus.read_grant = index_read_grant;
+  assign index_bus.read_yield = 1'b0;
   assign index_bus.read_valid = index_read_valid;
   assign index_bus.read_data = index_read_data;
   assign index_bus.read_uncorrectable = index_read_uncorrectable;
