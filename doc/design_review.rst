@@ -169,9 +169,10 @@ Second review
      - Partial. The slot deadline applies to every copy. A copy still running
        when the write pointer comes within four crossings of the slot is
        ended, the uncopied columns get their truncation bits and the crossing
-       is released. The reader keeps four slot reads queued ahead of its walk,
-       so a latency decrease under full admission load loses no reader phase.
-       Near latency 500 the deadline still ends copies of dense crossings
+       is released. The reader keeps four slot reads queued ahead of its walk
+       and takes the catch-up cycle when it falls behind (CU rows), so a
+       latency decrease under full admission load drains its backlog. Near
+       latency 500 the deadline still ends copies of dense crossings
        with the output flowing, which the specification does not allow, and
        the README lists this as a known issue.
      - ``top_review::busy_crossing_before_slot``,
@@ -331,7 +332,7 @@ reserved prefetched entry counts as a free entry (R3-2), the counter
 codewords are decoded in every cycle and a single error is written back and
 counted once (R3-6), the cycles a record waits and the bank it is given are
 left free and visible on ``column_credit`` (R3-8, R3-17), a bank serves at
-most one read in three cycles (R3-9), the column arbiter chooses again in
+most one read in two cycles (R3-9), the column arbiter chooses again in
 every cycle (R3-10), an append takes the oldest prefetched entry and a
 reservation names no entry (R3-11), one global bank pointer starts at bank 0
 (R3-12), a rebuilt bank starts with entries 0 and 1 prefetched (R3-13), and
@@ -437,6 +438,77 @@ the faults.
        admission checker's ``refusal_prediction_holds`` assertion in every
        unit and top-level case. None for configuration changes and banks
        back in service.
+
+Review of the reader's catch-up cycle
+-------------------------------------
+
+The catch-up cycle, in which a crossing reader that has fallen behind the
+trigger pointer takes phase 2 of the index ahead of admission, was reviewed
+from the specification alone in the same way. It came with the two cases of a
+latency decrease under Poisson load and of dense walks at latency 480, which
+cut copies with the output flowing before it. The two-cycle walk on one bank
+was added after this review and has a row of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - CU-1
+     - At latency 500 a crossing with 128 records closes eight crossings
+       before its slot deadline. The 59 cycles left hold at most about 56
+       event-buffer writes, so the copy is cut with the output idle. At one
+       record per cycle a full run is certain only up to latency 475 for
+       W = 1, 491 for W = 2 and 499 for W = 3 or 4.
+     - serious
+     - None in this design. Slot reads cannot help, because the copy is
+       bounded by the event-buffer write rate. A copy has to outlive its
+       slot, and the README lists the cut as a known issue.
+     - ``top_deadline::dense_crossing_latency_500``, ``_496`` and ``_492``,
+       expected failures.
+   * - CU-2
+     - Four records taken per crossing move the bank pointer one bank a take,
+       so the first take of every crossing can go to the same bank. 128
+       records of one crossing A, each the first take of its crossing, then
+       sit in one bank, and at latency 480 the walk of three cycles a record
+       does not fit in the 219 cycles between close and deadline.
+     - serious
+     - Partial. The reader issues the next read of a bank in the cycle the
+       response of the previous one arrives, so one bank is walked one entry
+       every two cycles (HW rows). 128 records in one bank still need about
+       256 cycles, and the README lists the cut as a known issue.
+     - ``top_deadline::one_bank_crossing_latency_480``, expected failure.
+   * - CU-3
+     - Whether a phase 2 is a catch-up cycle depends on the reader's state,
+       which the ports do not show, so a testbench cannot tell a catch-up
+       from admission skipping a phase.
+     - minor
+     - The catch-up rule is stated exactly (a phase 2 in which the reader
+       asks for a crossing two or more behind the trigger pointer), Requests
+       that meet gives the outcome against a waiting record, a due release
+       and a scrub, and the model takes every take from ``column_credit`` and
+       lets release lose a phase 2 without a take. The index checker asserts
+       that every catch-up cycle goes to the reader and that admission asks
+       for none.
+     - ``catch_up_cycle_served`` and ``admission_yields_catch_up`` in every
+       top-level case, ``top_deadline::latency_drop_poisson`` and
+       ``dense_walks_latency_480``.
+   * - CU-4
+     - With the first draft of the rule (any waiting read in phase 2), a
+       trigger accepted in phase 7 for the crossing at the trigger pointer
+       leaves its read waiting over phases 7 to 1, so every phase 2 went to
+       the reader and admission ran at five records per crossing with the
+       reader never behind.
+     - minor
+     - Only a read for a crossing two or more behind the trigger pointer
+       makes a catch-up cycle. The crossing at the trigger pointer and the
+       one before it wait for phase 6.
+     - ``top_deadline::catch_up_only_when_behind`` (a take in every admission
+       phase with a trigger in phase 7 of every crossing).
 
 Cluster compressor
 ------------------

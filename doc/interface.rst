@@ -324,7 +324,7 @@ record is refused for an uncorrectable slot codeword or because its bank
 leaves service.
 
 A bank refills its prefetch when its link port is free of appends, splices and
-the crossing reader's reads, which come at most once in three cycles on one
+the crossing reader's reads, which come at most once in two cycles on one
 bank, so admission never lets more than 16 consecutive admission-phase cycles
 pass without a take while a record is offered. The bound holds for admission
 as a whole. A column whose record is passed by other columns can wait longer.
@@ -639,30 +639,32 @@ records of the crossing are dropped is free. A run shared by triggers of
 different windows takes the cap of the window of the first trigger that covers
 its crossing.
 
-A slot must be free again before the write pointer returns to it. A copy that
-is not complete when write − crossing ≥ 508 (mod 512) ends there. The columns
-of its uncopied records get their truncation bits. A copy counts as started
-once the reader's read of the slot has been granted. The reader reads the slot
-of a covered crossing from the settle phase after the crossing closes, whether
-or not the event buffer has room, and holds up to four slots read ahead of the
-walk in progress. It asks for a slot whenever a run is known, its crossing has
-closed and the read-ahead has room. It has one slot read in flight, and a
-read granted in cycle g can be followed by a request in cycle g+3. The reader
-is served in phase 6, in every catch-up cycle, and in any cycle that release
-and admission leave unused, after release and ahead of the scrubber. A
-catch-up cycle is a phase 2 in which the reader asks for the slot of a
-crossing c with trigger − c ≥ 2 (mod 512), so the crossing at the trigger
-pointer and the one before it wait for phase 6. A reader whose read-ahead has
-room and that has fallen two crossings behind the trigger pointer therefore
-gets two slot reads per crossing, in phases 2 and 6, while admission takes at
-most five records in that crossing. A crossing is therefore lost only when its slot read is not
-granted before the deadline. It is then marked lost, with no records, all 16
-truncation bits and the crossing_lost flag in the summary, and counted in
-CROSSINGS_LOST. Records that a cut copy never reached are not counted in
-RUN_CAP_DROPS. The crossing is then released. This happens only when the output
-has stalled the event buffer. A crossing whose event summary leaves before the
-write pointer reaches its deadline was copied completely. Every accepted
-trigger still produces one event.
+A slot must be free again before the write pointer returns to it. A copy that is
+not complete when write − crossing ≥ 508 (mod 512) ends there. The columns of
+its uncopied records get their truncation bits. A copy counts as started once
+the reader's read of the slot has been granted. The reader reads the slot of a
+covered crossing from the settle phase after the crossing closes, whether or not
+the event buffer has room, and holds up to four slots read ahead of the walk in
+progress. It asks for a slot whenever a run is known, its crossing has closed
+and the read-ahead has room. It has one slot read in flight, and a read granted
+in cycle g can be followed by a request in cycle g+3. The reader is served in
+phase 6, in every catch-up cycle, and in any cycle that release and admission
+leave unused, after release and ahead of the scrubber. A catch-up cycle is a
+phase 2 in which the reader asks for the slot of a crossing c with trigger − c ≥
+2 (mod 512), so the crossing at the trigger pointer and the one before it wait
+for phase 6. A reader whose read-ahead has room and that has fallen two
+crossings behind the trigger pointer therefore gets two slot reads per crossing,
+in phases 2 and 6, while admission takes at most five records in that crossing.
+A walk reads the list of one bank one entry every two cycles, because the next
+read of a bank is issued in the cycle in which the response of the previous one
+arrives, and writes at most one record per cycle into the event buffer. A
+crossing is therefore lost only when its slot read is not granted before the
+deadline. It is then marked lost, with no records, all 16 truncation bits and
+the crossing_lost flag in the summary, and counted in CROSSINGS_LOST. Records
+that a cut copy never reached are not counted in RUN_CAP_DROPS. The crossing is
+then released. This happens only when the output has stalled the event buffer. A
+crossing whose event summary leaves before the write pointer reaches its
+deadline was copied completely. Every accepted trigger still produces one event.
 
 Service words
 ~~~~~~~~~~~~~

@@ -151,18 +151,14 @@ The cluster compressor, with the targets of its specification:
 
 - Command decoder: the triplicated command decoder with configuration scrubbing, a second block usable on its own
   like the cluster compressor, is not built yet.
-- Copies cut at the slot deadline with the output flowing: near latency 500 the slot deadline ends copies although
-  the event credits never run out, and the specification allows such a cut only when the output stalls the event
-  buffer. 128 records of one crossing arrive as 54, 86 and 118 at latencies 500, 496 and 492, because the reader walks
-  at most one record per cycle and one crossing takes longer to walk than the time left before its deadline. The
-  records left out carry their truncation bits. In a random mix of dense crossings at latencies 480 to 500, copies cut
-  at the deadline also leave records past a run cap uncounted in RUN_CAP_DROPS. Four cases of `top_deadline` are
-  expected failures in both builds.
-- Slot reads under full admission load: when admission takes a record for an open crossing in all six admission
-  phases, the reader reads one slot per crossing, the rate at which crossings close, so a backlog of closed covered
-  crossings left behind a long walk does not drain while that load lasts. Reasoning shows that at latencies from about
-  480 up, with every crossing covered, crossings behind a second or third walk of 128 records can then reach their
-  deadline unread and be lost with the output flowing. No test runs this case.
+- Copies cut at the slot deadline with the output flowing: a crossing whose walk takes longer than the time between
+  its close and its slot deadline is cut although the event credits never run out, and the specification allows such
+  a cut only when the output stalls the event buffer. The reader writes at most one record per cycle into the event
+  buffer and reads one bank's list one entry every two cycles, and a crossing closed at latency L has about
+  8 x (508 - L) - 5 cycles. 128 records of one crossing arrive as 54, 86 and 118 at latencies 500, 496 and 492, and
+  128 records of one crossing in one bank arrive as 107 at latency 480 (design review CU-1 and CU-2). A copy cut after
+  its run cap also leaves the records past the cap that it never reached uncounted in RUN_CAP_DROPS. Mending it needs
+  a copy that outlives its slot. Five cases of `top_deadline` are expected failures in both builds.
 - Entry invariant: the ghost owner of every bank entry is checked only to 30 cycles from reset (`make formal-entry`),
   because no run of its induction step decided within 18 minutes with any solver tried. The bank's shape and held link
   words are proved unbounded, the reuse of a spliced entry is only covered, and the path from admission to release is
