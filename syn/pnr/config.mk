@@ -81,3 +81,10 @@ export POST_FINAL_REPORT_TCL = $(KHB_ROOT)/syn/pnr/khb_corner_slack.tcl
 ifeq ($(KHB_UNIT),top)
 export POST_GLOBAL_ROUTE_TCL = $(KHB_ROOT)/syn/pnr/khb_top_slack.tcl
 endif
+
+# The flat block left about 115 cells beside the bank data macros unplaced in detailed placement at
+# 40% utilization with a 2 um halo, so it gets more room and a wider halo.
+ifeq ($(KHB_UNIT),top)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 6 6
+endif
