@@ -446,8 +446,10 @@ The catch-up cycle, in which a crossing reader that has fallen behind the
 trigger pointer takes phase 2 of the index ahead of admission, was reviewed
 from the specification alone in the same way. It came with the two cases of a
 latency decrease under Poisson load and of dense walks at latency 480, which
-cut copies with the output flowing before it. The two-cycle walk on one bank
-was added after this review and has a row of its own.
+cut copies with the output flowing before it. The two-cycle walk on one bank,
+added after that review, was reviewed on its own and gave the HW rows. Its
+reviewer found the promise that admission never passes 16 admission-phase
+cycles without a take to hold with a bank read every two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -509,6 +511,29 @@ was added after this review and has a row of its own.
        one before it wait for phase 6.
      - ``top_deadline::catch_up_only_when_behind`` (a take in every admission
        phase with a trigger in phase 7 of every crossing).
+   * - HW-1
+     - The two-cycle walk does not lift the limit of CU-1. At latency 500 a
+       copy has about 57 cycles, fewer than any run cap, and a walk of the
+       next crossing starts only when the previous one ends, so a window of
+       four dense crossings delivers far less than its caps.
+     - serious
+     - None in this design, as CU-1.
+     - As CU-1, and ``top_deadline::deadline_stress``, expected failure.
+   * - HW-2
+     - The specification did not say which link the next read of a bank
+       uses when it is issued in the cycle the previous answer arrives, nor
+       whether a read follows an uncorrectable link word. A raw pointer would
+       deliver a wrong record after a single flip.
+     - minor
+     - The next read takes the corrected link that the bank holds in its
+       second stage, so no decode lies between the RAM output and the next
+       address, and no read follows an uncorrectable link word or the last
+       entry that the list count allows. The reader's copy checker asserts
+       that every read follows the links, including one issued as the
+       previous answer arrives.
+     - ``read_follows_links`` in every top-level case, the reader's copy
+       proof (``make formal``, ``reader_copy``) and the upset cases of
+       ``top_upsets`` and ``top_upset_target``.
 
 Cluster compressor
 ------------------

@@ -655,16 +655,19 @@ phase 2 in which the reader asks for the slot of a crossing c with trigger − c
 for phase 6. A reader whose read-ahead has room and that has fallen two
 crossings behind the trigger pointer therefore gets two slot reads per crossing,
 in phases 2 and 6, while admission takes at most five records in that crossing.
-A walk reads the list of one bank one entry every two cycles, because the next
-read of a bank is issued in the cycle in which the response of the previous one
-arrives, and writes at most one record per cycle into the event buffer. A
-crossing is therefore lost only when its slot read is not granted before the
-deadline. It is then marked lost, with no records, all 16 truncation bits and
-the crossing_lost flag in the summary, and counted in CROSSINGS_LOST. Records
-that a cut copy never reached are not counted in RUN_CAP_DROPS. The crossing is
-then released. This happens only when the output has stalled the event buffer. A
-crossing whose event summary leaves before the write pointer reaches its
-deadline was copied completely. Every accepted trigger still produces one event.
+A bank read of the walk is answered two cycles after it is issued, and the next
+read of that bank can be issued in the cycle in which the answer arrives, with
+the corrected link of that answer, so a walk issues at most one read every two
+cycles on one bank. No read follows an uncorrectable link word or the last entry
+that the list's count allows. A walk writes at most one record per cycle into
+the event buffer. A crossing is therefore lost only when its slot read is not
+granted before the deadline. It is then marked lost, with no records, all 16
+truncation bits and the crossing_lost flag in the summary, and counted in
+CROSSINGS_LOST. Records that a cut copy never reached are not counted in
+RUN_CAP_DROPS. The crossing is then released. This happens only when the output
+has stalled the event buffer. A crossing whose event summary leaves before the
+write pointer reaches its deadline was copied completely. Every accepted trigger
+still produces one event.
 
 Service words
 ~~~~~~~~~~~~~
