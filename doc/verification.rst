@@ -1674,26 +1674,28 @@ lite build).
 ============= ========= =========== ======================================
 build         cells     flip-flops  macros
 ============= ========= =========== ======================================
-default       121,865   16,978      63 (32 ``fakeram_256x64``,
+default       122,296   16,978      63 (32 ``fakeram_256x64``,
                                     31 ``fakeregfile_128x64``)
-lite          113,089   15,365      the same 63
+lite          113,337   15,365      the same 63
 ============= ========= =========== ======================================
 
-The trigger matcher is the largest unit, with 46,692 cells in the default
+The trigger matcher is the largest unit, with 46,841 cells in the default
 build. The three-copy check finds 36 triplicated registers with 318 bits and
 954 flip-flops, three per bit. The lite build has 318 flip-flops for them,
 one per bit.
 
 ``make timing`` times the default netlist in OpenSTA at 3,125 ps at the slow
 corner, on data pins only and with an ideal clock, and fails on negative
-setup slack. The worst setup slack is +427.1 ps, on the path from the
-round-robin pointer of the ingress arbiter to the stage-1 slot register of
-the index, and the worst hold slack +32.3 ps, from ``trigger_valid`` into a
-matcher register. Every unit meets the clock. ``prdata`` leaves a register in
-the register unit, and OpenSTA finds no path to it from ``paddr``. This is
-before placement, with no wire delay. The liberty files of the fake macros
-have one typical corner, so macro paths use typical macro timing at every
-corner, in layout as well.
+setup slack. The worst setup slack is +428.8 ps, on the path from the
+round-robin pointer of the ingress arbiter through admission to the stage-1
+slot register of the index, and the worst hold slack +32.3 ps, from
+``trigger_valid`` into a matcher register. Every unit meets the clock. The
+worst path into a bank macro (+1,228.4 ps) runs from the free-list head of
+one bank through the matcher to the data RAM of another bank. ``prdata``
+leaves a register in the register unit, and OpenSTA finds no path to it from
+``paddr``. This is before placement, with no wire delay. The liberty files of
+the fake macros have one typical corner, so macro paths use typical macro
+timing at every corner, in layout as well.
 
 Gate level
 ----------
@@ -1762,44 +1764,48 @@ bank's CORRECTED counter must count it.
 
 Both netlists pass every case. The figures below come from ``make synth``,
 followed by ``make gate-sim-default`` and ``make gate-sim-lite`` on its
-netlists, at the RTL with the APB read wait state.
+netlists, at the RTL with the catch-up phase of the crossing index.
 
 ============= ========= ================ ============================ ==========================
 build         cells     ``ready`` rises  ``traffic``                  ``traffic_mix``
 ============= ========= ================ ============================ ==========================
-default       121,865   1,025 cycles     17 records sent, 2 refused,  298 records sent, 155
-                        after reset      27 delivered in 3 events,    delivered in 23 events,
-                                         33 event words               9 overlaps, 201 event words
-lite          113,089   1,025 cycles     the same                     the same
+default       122,296   1,025 cycles     17 records sent, 2 refused,  310 records sent, 96
+                        after reset      27 delivered in 3 events,    delivered in 16 events,
+                                         33 event words               4 overlaps, 128 event words
+lite          113,337   1,025 cycles     the same                     the same
                         after reset
 ============= ========= ================ ============================ ==========================
 
-A record is delivered once for every event whose window covers it.
+A record is delivered once for every event whose window covers it. The
+traffic, the triggers and the event receiver of ``traffic_mix`` draw from one
+generator, so a change in the output timing of the design changes the stimulus
+of seed 1. The same testbench on the netlist of the RTL before the catch-up
+phase gave 298 records sent and 155 delivered in 23 events.
 
 In both builds the control outputs (``ready``, ``column_credit``,
 ``out_valid``, ``out_channel``, ``pready``, ``pslverr``) were known in all
 1,540 cycles from the end of reset to 512 cycles after ``ready`` rose. The
 reset case checked the timing of 28 reads and 2 writes, and the traffic cases
-75 and 72 accesses. The lite netlist delivered the same words as the default
+75 and 72 accesses. The lite netlist gave the same figures as the default
 one.
 
 The wall-clock times below were measured on an 8-core machine beside a layout
-on four cores. ``make synth`` built the two netlists one after the other, and
-the two gate simulations ran side by side.
+on four cores and a test run. The two builds of ``make synth`` ran side by
+side, and so did the two gate simulations.
 
 ============================ ========= =========
 step                         default   lite
 ============================ ========= =========
-``make synth-<build>``       136 s     138 s
-``make gate-sim-<build>``    204 s     181 s
-netlist build                15 s      14 s
-``reset_from_x``             61 s      54 s
-``traffic``                  51 s      48 s
-``traffic_mix``              76 s      64 s
+``make synth-<build>``       229 s     218 s
+``make gate-sim-<build>``    226 s     238 s
+netlist build                14 s      13 s
+``reset_from_x``             65 s      60 s
+``traffic``                  56 s      60 s
+``traffic_mix``              89 s      104 s
 ============================ ========= =========
 
-``make gate`` thus takes about 11 minutes for both builds, and
-``make gate-default`` about 6 minutes.
+At this load, with the steps one after the other, ``make gate`` takes about
+15 minutes for both builds and ``make gate-default`` about 8 minutes.
 
 Only a data word receives an upset at gate level. Flips in link and index
 words and in pointer copies, which are flip-flop cells in the netlist, are

@@ -99,7 +99,7 @@ cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is 
 | `make pnr-cluster` | OpenROAD layout of the whole compressor | no |
 
 Synthesis, timing, gate level and layout belong to the release sign-off and take from minutes to hours, so they stay
-out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 121,865 cells, so
+out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 122,296 cells, so
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). The unit layouts give the far side of every port one third
@@ -124,7 +124,7 @@ below.
 | entry ghost | every entry fact of both banks bounded to 30 cycles from reset | `make formal-entry` |
 | mutants | 33 rows of the hit buffer, 31 killed, M19 waived, M33 equivalent | `make mutants` |
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
-| clock, 320 MHz | setup slack +427.1 ps and hold +32.3 ps before placement | `make timing` |
+| clock, 320 MHz | setup slack +428.8 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, APB reads with their one wait state and writes other than READBACK without one, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
 | layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
 | layout of the whole block, 320 MHz | flat through global routing before the APB read wait state, 131,530 cells, setup -138.3 ps at WC on the APB read path from `paddr` to `prdata`, +10.6 ps on the worst path across units (ingress to index), hold +60.2 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
