@@ -249,6 +249,17 @@ async def settle_and_judge(env, load, gaps, plan, hot, quiet, cause, phases, imm
     phase_takes = env.takes[first_take:]
     quiet_takes = [take for take in phase_takes if take.column in quiet]
     quiet_not_admitted = [take for take in quiet_takes if take.decision is not Decision.ADMIT]
+
+    # A record whose bank leaves service before its decision is refused (interface specification, Admission), so
+    # a quiet record taken as the banks are taken out may be refused. Only a refusal that the model gives for that
+    # reason alone is excused.
+    leaving = [take for take in quiet_not_admitted
+               if take.decision is Decision.REFUSE and take.reasons == ("bank may have left service",)]
+    quiet_not_admitted = [take for take in quiet_not_admitted if take not in leaving]
+    excused_refusals = {column: sum(1 for take in leaving if take.column == column) for column in quiet}
+    quiet_drops = {column: drops for column, drops in quiet_drops.items()
+                   if drops != (excused_refusals[column], 0)}
+    excused_mask = sum(1 << take.column for take in leaving)
     ends = [start for _, start in phases[1:]] + [None]
     by_phase = {name: len(refusals_of(env, hot, cause, start, end)) for (name, start), end in zip(phases, ends)}
     open_takes = [take for take in env.takes if take.decision is Decision.EITHER]
@@ -275,12 +286,13 @@ async def settle_and_judge(env, load, gaps, plan, hot, quiet, cause, phases, imm
                                f"{expected.truncated_must:#06x} to {expected.truncated_may:#06x}")
         affected += bool(expected.truncated_must & hot_mask)
         open_events += expected.truncated_must != expected.truncated_may
-    quiet_flagged = sum(1 for event in env.events.events if event.summary.truncated & quiet_mask)
+    quiet_flagged = sum(1 for event in env.events.events if event.summary.truncated & quiet_mask & ~excused_mask)
     quiet_delivered = sum(1 for event in env.events.events for record, _ in event.records if record.column in quiet)
 
     report(env, f"{len(quiet_takes)} records of the other columns taken in the refusal phase, "
-                f"{len(quiet_not_admitted)} not admitted, {quiet_delivered} records of theirs delivered in events, "
-                f"REFUSED or LATE of the other columns {quiet_drops or 'all zero'}")
+                f"{len(quiet_not_admitted)} not admitted, {len(leaving)} refused as their bank left service, "
+                f"{quiet_delivered} records of theirs delivered in events, REFUSED or LATE of the other columns "
+                f"beyond those {quiet_drops or 'all zero'}")
     report(env, f"hot columns refused {hot_refused} (model {[str(value) for value in model_refused.values()]}), "
                 f"refusals by the {cause} test {by_phase}, {affected} of {len(env.events.events)} events flag a "
                 f"hot column ({open_events} with bits the model leaves open), {plan.fired} triggers")
