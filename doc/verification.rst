@@ -1821,13 +1821,13 @@ run and prints one table. The unit layouts sign off the paths of each unit.
 units (Whole block, below). ``make pnr UNITS="bank index"`` runs a subset, and
 ``make pnr-report`` prints the table again. Every unit runs from the same
 ``syn/pnr/config.mk`` and ``syn/pnr/khb_pnr.sdc``, and the make variable
-``KHB_UNIT`` selects the unit. The full design has 121,865 cells after
+``KHB_UNIT`` selects the unit. The full design has 122,296 cells after
 ``make synth``, past the 40,000 cells that one layout can take, so the block
 is laid out unit by unit. A unit whose ports are interfaces is laid out
 through a wrapper in ``syn/pnr/`` (``khb_<unit>_flat``) that gives each
 interface signal its own port, with the widths and parameters that the unit
 has in ``khb_top``. The four banks are the same module, so one bank stands
-for the four. The trigger matcher has 46,692 cells at full size, so it is
+for the four. The trigger matcher has 46,841 cells at full size, so it is
 laid out whole with a trigger queue of 8 entries instead of 32. The package
 takes that depth when ``KHB_LAYOUT_SIZE`` is defined, which only the layout
 configuration of the matcher does, and the matcher then has 37,603 cells
@@ -1922,8 +1922,10 @@ Whole block
 ``SCRUBBER=1``) flat and at full size through the flow's synthesis,
 floorplan, placement, clock-tree synthesis and global routing. It runs from
 the same ``syn/pnr/config.mk`` with ``KHB_UNIT=top``, with the same macros,
-halo, utilization, corners and hold margin as the units, and takes its
-results to ``build/pnr/top/``. The SDC ``syn/pnr/khb_top_pnr.sdc`` reads the
+corners and hold margin as the units, and takes its results to
+``build/pnr/top/``. It places at 30% utilization with a 6 um macro halo
+instead of 40% and 2 um, because at 40% detailed placement left about 115
+cells beside the bank data macros unplaced (DPL-0036). The SDC ``syn/pnr/khb_top_pnr.sdc`` reads the
 port budget of the block from ``syn/khb.sdc``, adds the clock uncertainty of
 the unit layouts, and gives every port a driver and a load.
 
@@ -1964,24 +1966,20 @@ parasitics are estimated, not extracted. The unit layouts remain the routed
 sign-off of the paths inside each unit.
 
 ``make pnr-top`` ran on the RTL that ships and reached global routing. The
-flow's synthesis gave 131,530 cells, among them the 63 macros
-(32 ``fakeram_256x64`` and 31 ``fakeregfile_128x64``), on a die of
-350.0 um x 350.0 um. Slack in ps on the parasitics of global routing:
+flow's synthesis gave 131,771 cells, among them the 63 macros
+(32 ``fakeram_256x64`` and 31 ``fakeregfile_128x64``). Slack in ps on the
+parasitics of global routing:
 
 ====== ======= ======
 corner setup   hold
 ====== ======= ======
-WC     -138.3  60.2
-BC     437.7   25.1
+WC     0.1     59.8
+BC     547.8   25.5
 ====== ======= ======
 
-The run fails at WC setup on the APB read path, from ``paddr`` through the
-register decode and readback to ``prdata`` (24 endpoints, ``paddr[11]`` to
-``prdata[15]`` the worst). This path runs from port to port, so ``syn/khb.sdc``
-leaves it one third of the period, and the flow's repair after clock-tree
-synthesis and after global routing could not close it. No other group has a
-negative slack at either corner. The worst groups across units at WC setup
-are these:
+No group has a negative slack at either corner. The worst groups across
+units at WC setup are these (``unnamed`` is a register whose name the flow's
+synthesis did not keep):
 
 .. list-table::
    :header-rows: 1
@@ -1992,42 +1990,36 @@ are these:
      - endpoints
      - slack (ps)
      - worst path
-   * - port
-     - port
-     - 24
-     - -138.3
-     - ``paddr[11]`` to ``prdata[15]``
    * - ingress
      - index
      - 254
-     - 10.6
-     - the count of a column FIFO to the read enable of a list RAM macro
-   * - ingress
-     - matcher
-     - 21
-     - 384.5
-     - the same register to ``fetch_run`` of the crossing reader
-   * - bank 2
-     - bank 3
-     - 589
-     - 402.2
-     - a free-list head register to the write data of a link RAM macro
+     - 0.1
+     - ``u_ingress.g_column[9].u_fifo.count[1]$_SDFFE_PN0P_/Q`` to ``u_index.u_drop_ram.g_macro.g_row[0].g_column[0].u_macro/raddr_in[0]``
+   * - port
+     - port
+     - 2
+     - 65.4
+     - ``paddr[11]`` to ``pslverr``
+   * - index
+     - admission
+     - 1,021
+     - 134.8
+     - ``u_index.stage3_client[1]$_SDFF_PN0_/Q`` to ``u_admission.u_usage.u_shared_twin.stored[14]$_SDFFE_PN0P_/D``
    * - bank 2
      - bank 0
-     - 555
-     - 443.1
-     - the same register to the write data of a data RAM macro
+     - 604
+     - 327.0
+     - ``g_bank[2].u_bank.u_free_list.u_free_tail.stored[1]$_SDFFE_PN0P_/Q`` to ``g_bank[0].u_bank.u_data_ram.g_macro.g_row[3].g_column[0].u_macro/wd_in[45]``
+   * - bank 2
+     - bank 1
+     - 585
+     - 347.8
+     - ``g_bank[2].u_bank.u_free_list.u_free_tail.stored[1]$_SDFFE_PN0P_/Q`` to ``g_bank[1].u_bank.u_link_ram.g_macro.g_row[0].g_column[0].u_macro/addr_in[5]``
 
 The worst path from the ingress to the index is the chain through admission
-described above, from a column FIFO of the ingress to a list RAM of the index.
-The worst group with both ends in one unit, from the usage counters of
-admission to its shared count, keeps 263.8 ps. At BC the APB read path keeps
-437.7 ps of setup slack and every group across units more than 1,500 ps. Hold
-keeps at least 25.1 ps, the margin of the hold repair.
-
-An earlier run on the RTL before the crossing reader gained its queue of slot
-reads gave WC setup -71.7 ps on the same APB read path and +5.7 ps on the
-worst path across units, also from the ingress to the index.
+described above, and at +0.1 ps it has no margin left. The APB read has its wait state, so no path runs from
+``paddr`` to ``prdata``, and the APB paths from port to port end at
+``pslverr``.
 
 Results
 ~~~~~~~
@@ -2084,10 +2076,9 @@ minutes in its second layout beside synthesis, gate-level runs and tests.
 Admission at its present RTL took 63 minutes on eight cores beside a CI
 run. The
 timebase, output, service and release took 6 to 9 minutes each.
-``make pnr-top`` took 70 minutes on six cores beside other work (synthesis
-8 minutes, floorplan and macro placement 6, placement 19, clock-tree
-synthesis 11 and global routing 23), with a peak of 4.5 GB, and 79 minutes on
-four cores on the RTL that ships, beside a CI run for its first half hour.
+``make pnr-top`` took 98 minutes on four cores on the RTL that ships,
+beside a CI run for about half an hour (synthesis, floorplan and placement took
+about 55 minutes of it).
 
 CI run time
 -----------

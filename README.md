@@ -126,8 +126,8 @@ below.
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +428.8 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, APB reads with their one wait state and writes other than READBACK without one, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
-| layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
-| layout of the whole block, 320 MHz | flat through global routing before the APB read wait state, 131,530 cells, setup -138.3 ps at WC on the APB read path from `paddr` to `prdata`, +10.6 ps on the worst path across units (ingress to index), hold +60.2 ps (WC) and +25.1 ps (BC) | `make pnr-top` |
+| layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8, and the index, admission and the matcher at the RTL before the catch-up cycle), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
+| layout of the whole block, 320 MHz | flat through global routing, 131,771 cells, setup +0.1 ps and hold +59.8 ps at WC and +547.8 / +25.5 ps at BC, the worst path across units from ingress to index, +65.4 ps on the APB port path from `paddr` to `pslverr` | `make pnr-top` |
 
 The cluster compressor, with the targets of its specification:
 
@@ -184,13 +184,10 @@ The cluster compressor, with the targets of its specification:
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
-- APB read path: every read now has one wait state and a registered response, so no path runs from `paddr` to
-  `prdata`. The flat layout (`make pnr-top`) has not confirmed it, because both runs on this RTL stopped in detailed
-  placement (DPL-0036, 115 cells not legalized). Its last complete run, before the change, missed setup at WC by
-  138.3 ps on that path.
-- Layout at the RTL that ships: the registers (11,861 cells, setup +21.1 ps and hold +65.3 ps at WC) and the matcher
-  with its queue of slot reads (41,292 cells, +85.1 / +46.5 ps at WC, +579.5 / +16.1 ps at BC) are laid out at the RTL
-  that ships, with no DRC (`make pnr`).
+- Unit layouts at the RTL that ships: the index, admission and the matcher changed with the reader's catch-up cycle
+  and its two-cycle walk on one bank, and their unit layouts (`make pnr`) were not run again, because the flat
+  layout of the whole block has to run alone. The flat layout (`make pnr-top`) times them with the rest of the block
+  through global routing, with no detailed routing and no DRC count.
 
 Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered
 record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
