@@ -387,7 +387,7 @@ module khb_crossing_reader
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (slot_load) begin
         issue_next[bank] <= slot_data.list[bank].head;
-      end else if (response_mine && !response_link_error && pipe2.bank == BANK_W'(bank)) begin
+      end else if (link_back[bank]) begin
         issue_next[bank] <= response_link.next;
       end
     end
