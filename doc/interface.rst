@@ -248,7 +248,7 @@ Every bank in service keeps up to two entries of its free list prefetched.
 A free entry of a bank is one in its free list or its prefetch, reserved or
 not. A bank also counts as having a free entry while a release holds a list
 of that bank that is not yet spliced. This holds from cycle g+2 of a release
-that starts in cycle g (see Usage return), the first take cycle whose
+that starts in cycle g (see Usage return, which also places a held return), the first take cycle whose
 decision can see the usage that the release returns, up to the splice, after
 which the entries are in the free list. A list whose codeword was
 uncorrectable is never spliced and does not count.
@@ -459,10 +459,25 @@ release of a crossing is due when all of the following hold:
   passed it has been reached,
 * four cycles have passed since the previous release started, and every
   splice of the previous release has been accepted by its bank,
-* any copy of the crossing for an event is complete.
+* any copy of the crossing for an event is complete, or the write pointer has
+  reached the crossing's slot deadline (write − crossing ≥ 508) and the
+  reader's read of its slot has been granted.
 
 The cycle in which a copy completes is not specified, but it is before the
-summary of the event that covers the crossing is on ``out_data``.
+summary of the event that covers the crossing is on ``out_data``. A release
+that is due only by the second half of the last condition is a hold. It runs
+like any release, with the same index cycles, slot read, clear and move of the
+expiry pointer, but it splices no list, returns no usage and does not count as
+a list waiting for its splice under Free entries.
+
+A held crossing is returned once its copy is complete. The return starts in a
+cycle h in which no release is in progress or due and every splice of the
+previous release or return has been accepted. It needs no index cycle. It
+splices the lists of the crossing from the slot word that the reader keeps and
+returns columns 4k to 4k+3 in cycle h+1+k, so a take in cycle t sees group k
+exactly when t+2 ≥ h+2+k. The cycle h is not specified further, because it
+waits for the releases that are due. Under Free entries a held return counts
+as a release that starts in cycle h−2.
 
 Release owns the index in the settle phase and is served first in every cycle
 that its owner leaves unused. A due release therefore starts in the first cycle
@@ -585,7 +600,7 @@ bits     field            contents
 61:54    tag              trigger tag
 53       uncorrectable    an index or link word read for the event, the data word of a record copied for it, a run descriptor or its trigger queue entry was uncorrectable
 52       trigger_lost     a trigger was lost since the previous summary was formed
-51       crossing_lost    a crossing of the window was marked lost at its slot deadline
+51       crossing_lost    zero, because no crossing is lost (see Run cap and slot deadline)
 50:25    reserved         zero
 24:16    record_count     number of record words that follow (0 to 256)
 15:0     truncated        one bit per column
@@ -609,11 +624,10 @@ sent in both events.
 
 Truncation bit c of the summary is set when column c had a record refused for
 a crossing of the window (drop mask), or when a record of column c for a
-crossing of the window was not copied, because of the run cap, the slot
-deadline, a lost crossing or a walk stopped by an uncorrectable link word. The
-reader finds uncopied records by comparing the copied records of each column
-with the slot's column count. A lost crossing sets all 16 bits. Late records
-set no bit.
+crossing of the window was not copied, because of the run cap or a walk
+stopped by an uncorrectable link word. The reader finds uncopied records by
+comparing the copied records of each column with the slot's column count. Late
+records set no bit.
 
 When a slot word of a crossing is read uncorrectable for the event, the
 summary uncorrectable flag is set and the truncation bits of that crossing are
@@ -623,7 +637,7 @@ these:
 uncorrectable word      truncation bits of the crossing
 ======================= ===================================================
 drop mask               all 16
-column counts           drop mask and columns dropped by the run cap, or all 16 when a walk stopped, a list word was uncorrectable or the deadline cut the copy
+column counts           drop mask and columns dropped by the run cap, or all 16 when a walk stopped or a list word was uncorrectable
 list of one bank        drop mask and the columns of the records not copied from that bank
 run descriptor          all 16, and the crossing carries no records
 ======================= ===================================================
@@ -639,35 +653,55 @@ records of the crossing are dropped is free. A run shared by triggers of
 different windows takes the cap of the window of the first trigger that covers
 its crossing.
 
-A slot must be free again before the write pointer returns to it. A copy that is
-not complete when write − crossing ≥ 508 (mod 512) ends there. The columns of
-its uncopied records get their truncation bits. A copy counts as started once
-the reader's read of the slot has been granted. The reader reads the slot of a
-covered crossing from the settle phase after the crossing closes, whether or not
-the event buffer has room, and holds up to four slots read ahead of the walk in
-progress. It asks for a slot whenever a run is known, its crossing has closed
-and the read-ahead has room. It has one slot read in flight, and a read granted
-in cycle g can be followed by a request in cycle g+3. The reader is served in
-phase 6, in every catch-up cycle, and in any cycle that release and admission
-leave unused, after release and ahead of the scrubber. A catch-up cycle is a
-phase 2 in which the reader asks for the slot of a crossing c with trigger − c ≥
-2 (mod 512), so the crossing at the trigger pointer and the one before it wait
-for phase 6. A reader whose read-ahead has room and that has fallen two
-crossings behind the trigger pointer therefore gets two slot reads per crossing,
-in phases 2 and 6, while admission takes at most five records in that crossing.
+The reader reads the slot of every covered crossing from the settle phase after
+the crossing closes, whether or not the event buffer has room, and keeps the
+slot word of every run that it has not finished copying, up to the 128 runs of
+the event buffer. It asks for a slot whenever a run is known and its crossing
+has closed. It has one slot read in flight, and a read granted in cycle g can
+be followed by a request in cycle g+3. The reader is served in phase 6, in
+every catch-up cycle, and in any cycle that release and admission leave unused,
+after release and ahead of the scrubber. A catch-up cycle is a phase 2 in which
+the reader asks for the slot of a crossing c with trigger − c ≥ 2 (mod 512), so
+the crossing at the trigger pointer and the one before it wait for phase 6. A
+reader that has fallen two crossings behind the trigger pointer therefore gets
+two slot reads per crossing, in phases 2 and 6, while admission takes at most
+five records in that crossing. Because the trigger pointer moves by at most two
+crossings per crossing, every slot read is granted within three crossings of
+the settle phase after its crossing closed, well before the slot deadline.
+
 A bank read of the walk is answered two cycles after it is issued, and the next
 read of that bank can be issued in the cycle in which the answer arrives, with
 the corrected link of that answer, so a walk issues at most one read every two
 cycles on one bank. No read follows an uncorrectable link word or the last entry
 that the list's count allows. A walk writes at most one record per cycle into
-the event buffer. A crossing is therefore lost only when its slot read is not
-granted before the deadline. It is then marked lost, with no records, all 16
-truncation bits and the crossing_lost flag in the summary, and counted in
-CROSSINGS_LOST. Records that a cut copy never reached are not counted in
-RUN_CAP_DROPS. The crossing is then released. This happens only when the output
-has stalled the event buffer. A crossing whose event summary leaves before the
-write pointer reaches its deadline was copied completely. Every accepted trigger
-still produces one event.
+the event buffer, and it waits while the event buffer is full.
+
+A slot must be free again before the write pointer returns to it, so a crossing
+whose copy is not complete when write − crossing ≥ 508 (mod 512), its slot
+deadline, is held. Release clears its slot and moves the expiry pointer on as
+for any release, but it splices none of its lists and returns none of its usage
+(see Usage return). The reader goes on copying it from the slot word that it
+keeps, so the lists, which no splice has touched, are read as they were. Once
+the copy is complete, release returns the held crossing: it splices its lists
+and returns its usage as a release does. A copy is therefore never cut at the
+deadline, whatever the latency, the banks that hold the records or the state of
+the output. No crossing is lost, so the crossing_lost flag of the summary is
+always zero and CROSSINGS_LOST stays zero. Every accepted trigger produces one
+event with all records of its window up to the run caps.
+
+Held crossings are returned in crossing order. While the output stalls the
+event buffer, held crossings keep their entries, so admission refuses records
+once the banks are full (counted in REFUSED and flagged in the drop masks), and
+the trigger queue counts triggers as lost once it is full. Nothing is lost from
+an event that has been accepted.
+
+The reader keeps each slot word as six SECDED codewords, one for the list of
+each bank, one for the column counts and one for the drop mask. Each carries
+its field and a flag that the index codeword was read uncorrectable. A store
+codeword read uncorrectable is treated as the index codeword it holds would be,
+as listed under Errors, so a list codeword of bank b stops the copy of bank b,
+quarantines bank b and is not spliced at the return, a column-count codeword
+returns no usage, and a drop-mask codeword sets all 16 truncation bits.
 
 Service words
 ~~~~~~~~~~~~~
@@ -731,7 +765,7 @@ address   name                   access reset       contents
 0x108     TRIGGERS_LOST          count  0           triggers lost
 0x10C     EVENTS_SENT            count  0           summary words sent
 0x110     RUN_CAP_DROPS          count  0           records dropped past a run cap
-0x114     CROSSINGS_LOST         count  0           crossings marked lost at the slot deadline
+0x114     CROSSINGS_LOST         count  0           lost crossings, stays zero because none is lost
 0x118     CREDIT_ERRORS          count  0           output credits returned beyond 8
 0x11C     POINTER_DISAGREEMENTS  count  0           cycles in which the pointer copies disagreed
 0x140+4i  CORRECTED[i]           count  0           single errors corrected, upset source i
@@ -746,7 +780,7 @@ i     source
 0..3  data RAM of bank 0 to 3
 4..7  link RAM of bank 0 to 3
 8     crossing index
-9     event buffer
+9     event buffer, run descriptors and slot words kept by the reader
 10    trigger queue
 11    coded state registers (free lists, admission counters)
 ===== ======================================
@@ -783,6 +817,7 @@ event buffer                       256 records
 run descriptors                    128
 run cap                            256, 128, 64 and 64 records for W = 1 to 4
 slot deadline                      write − crossing ≥ 508
+slot words kept by the reader       128, one per run
 settle phase                       5
 output credits                     8 per channel
 service share                      at least 1 word in 8
@@ -820,7 +855,8 @@ uncorrectable event buffer word                 record word flag, UNCORRECTABLE[
 uncorrectable run descriptor                    no records of that crossing, all truncation bits, summary flag, UNCORRECTABLE[9]
 uncorrectable trigger queue entry               header and summary carry the raw tag and crossing, summary flag, UNCORRECTABLE[10]. Window, records, record count and truncation bits stay correct.
 run past its cap                                records dropped, truncation bits, RUN_CAP_DROPS
-copy not complete at the slot deadline          records truncated or crossing lost, CROSSINGS_LOST
+copy not complete at the slot deadline          crossing held, slot cleared, lists and usage returned when the copy is complete
+uncorrectable slot word kept by the reader      as the index codeword it holds, UNCORRECTABLE[9]
 output credit beyond 8                          credit dropped, CREDIT_ERRORS, STATUS bit 2
 unmapped address, RO write, value out of range  PSLVERR, no change
 =============================================== =========================================================
@@ -833,7 +869,10 @@ CORRECTED[8] or UNCORRECTABLE[8] over the following cycles. Its backlog holds
 at most 15 counts of each kind, and counts beyond that are dropped, which only
 several bad codewords read in consecutive cycles can cause. Sources 9, 10 and
 11 add the number of words found in a cycle. The event builder can read a run
-descriptor and an event buffer word in one cycle. The trigger queue decodes
+descriptor and an event buffer word in one cycle, and the reader a kept slot
+word in the same cycle. A kept slot word counts as one word of source 9, in
+CORRECTED[9] when any of its six codewords had a single error and none was
+uncorrectable, and in UNCORRECTABLE[9] when any was uncorrectable. The trigger queue decodes
 its 32 entries and compares the copies of its 32 bindings in every cycle, and
 CORRECTED[10] adds the entries with a single error and the bindings whose
 copies differ. An uncorrectable entry keeps its bits and is counted in
@@ -897,6 +936,10 @@ last bank leaves service while a record waits     the record is taken in the nex
 catch-up cycle and a waiting record               the record is not taken in the catch-up cycle. It can be taken from phase 3, and a take in phase 7 is decided with the configuration of the next crossing as usual.
 catch-up cycle and a due release                  the reader is served. Release starts in a later cycle that it is given.
 catch-up cycle and an index scrub                 the reader is served. The scrubber waits for a cycle that no other client uses.
+hold and the end of the copy in one cycle         the hold goes ahead, and the crossing is returned as held once release is free
+held return and a due release                     the release goes first. The return starts once no release is in progress or due.
+held return and a quarantine of its bank          the list of that bank is not spliced, as for any release of a quarantined bank
+rebuild and a held list of the bank               the relink sweep waits until every crossing held when the noted crossing was released has been returned
 splice, append and read on one bank               splice first, then append, read and prefetch pop, except that an append that has waited a cycle goes before the splice, so every append is written within two cycles of its issue
 scrub write-back and append to one word           the write-back is dropped because the word was written after the scrub read, and the appended word stays
 scrub write-back and splice onto the word         the write-back is dropped and the new link of the free-list tail stays
@@ -1025,15 +1068,17 @@ presentation.
 In the first cycle in which the scrubber sees bank b quarantined, it notes the
 write pointer w. Admission places no record in a quarantined bank, so every
 entry of the bank belongs to a crossing up to w. The scrubber waits until w has
-been released, which holds once off(w) > off(write), and then starts the relink
-sweep of the bank. The sweep writes every data and link word of the bank with a
+been released, which holds once off(w) > off(write), and until every crossing
+that was held in the first cycle in which that holds has been returned (see
+Usage return). A crossing held later has no list in the bank. It then starts
+the relink sweep of the bank. The sweep writes every data and link word of the bank with a
 valid codeword and links all 1,024 entries into its free list. It takes 1,024
 cycles, plus one for every cycle in which an append or a read of the bank takes
 its ports. When it ends the bank is in service with 1,024 free entries, its
 STATUS bit clears and the pool capacity grows by 1,024 again.
 
 A bank is therefore out of service for about L + 2 crossings and the sweep,
-with L the latency in force. ``ready`` stays high during the sweep, and the
+with L the latency in force, and longer while crossings are held. ``ready`` stays high during the sweep, and the
 rest of the block keeps working.
 
 Further faults in a bank that waits change nothing. The noted crossing stays
@@ -1077,6 +1122,8 @@ The sums of a pass are used only when all of these hold:
 * No slot that the walker read with good column counts was released later in
   the pass with uncorrectable column counts.
 * No column sum fell below zero or rose above 4,096.
+* No crossing was held in any cycle from the walker's read of slot 0 to the
+  last compare. A held crossing keeps usage and entries that no slot shows.
 
 A slot with uncorrectable column counts is left out of the sums. Its release
 returns nothing to the usage counters, so once it is released after the walker
@@ -1102,7 +1149,8 @@ recounted by admission after an upset as described under Counter upsets.
 
 Usage that a release could not return because the slot's column counts were
 uncorrectable is restored at the end of the first pass that starts after the
-release, at the latest. It is restored at the end of the pass in progress when
+release, at the latest, unless a crossing was held during that pass. It is then
+restored by the first later pass without a held crossing. It is restored at the end of the pass in progress when
 the walker had not yet read that slot, or had read it as uncorrectable. At the
 fastest scrub rate and the loss traffic a pass takes about 1,400 cycles.
 
@@ -1118,7 +1166,8 @@ and the sum of the bank's list counts add up to exactly 1,024.
 A bank that differs is quarantined in the cycle after the check and rebuilt
 like a bank quarantined for any other cause. A bank that was quarantined or
 sweeping at any time during the pass, or whose list codeword was uncorrectable
-in a slot the walker read, is not checked. Such a bank is already out of
+in a slot the walker read, is not checked, and no bank is checked in a pass
+that is not trusted because a crossing was held. Such a bank is already out of
 service or is being rebuilt, and its free count is set again by the relink
 sweep. Under any traffic without upsets the check finds no difference.
 
@@ -1259,7 +1308,8 @@ u_index.g_list[b].u_list_ram.memory[slot]             {check (7), list_t (head 1
 u_index.u_count_ram.memory[slot]                      {check (8), 16 column counts of 6 bits}
 u_index.u_drop_ram.memory[slot]                       {check (6), drop mask (16)}
 u_matcher.u_event_ram.memory[index]                   {check (7), data error (1), column (4), record_t (40)}
-u_matcher.u_run_ram.memory[run]                       {check (7), length (9), truncated (16), error, lost}
+u_matcher.u_run_ram.memory[run]                       {check (6), length (9), truncated (16), error}
+u_matcher.u_reader.u_slot_ram.memory[run]             six codewords, drop mask in the high bits, see below
 u_matcher.u_trigger_queue.g_entry[i].u_entry.stored   {check (6), tag (8), crossing (9)}
 u_matcher.u_trigger_queue.g_entry[i].u_binding        copy[0..2] of {window_less_one (2), first_run (7)}
 u_admission.u_usage.g_usage[c].u_usage.stored         {check (6), usage of column c (13)}
@@ -1274,6 +1324,12 @@ u_timebase.u_trigger_ptr.copy[i]                      trigger pointer copy i
 u_timebase.u_expiry_ptr.copy[i]                       expiry pointer copy i
 u_timebase.u_phase.copy[i]                            phase copy i
 ===================================================== ========================================
+
+A slot word kept by the reader is 280 bits, from the high bits down: the
+drop-mask codeword {check (6), flag, drop mask (16)}, the column-count
+codeword {check (8), flag, column counts (96)} and the list codewords of banks
+3 to 0, each {check (7), flag, list_t (30)}. Each flag is set when the index
+codeword of that field was read uncorrectable.
 
 Codewords are systematic Hsiao codes with the check bits above the data, and
 the all-zero word is a valid codeword of zero data. Data bit j has the j-th

@@ -218,7 +218,7 @@ package khb_pkg;
   localparam int NUM_UPSET_SOURCES = 12;
 
   // words of UPSET_EVENT_BUFFER, UPSET_TRIGGER_QUEUE and UPSET_STATE that one cycle can find
-  localparam int BUFFER_READS = 2;
+  localparam int BUFFER_READS = 3;
   localparam int BUFFER_COUNT_W = $clog2(BUFFER_READS + 1);
   localparam int QUEUE_WORDS = 2 * TRIGGER_DEPTH;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_WORDS + 1);

@@ -26,6 +26,10 @@ interface khb_audit_if;
   // released lists still waiting for their splice
   logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] splice_count;
 
+  // crossings cleared from the index whose lists and usage are not yet returned
+  logic [RUN_INDEX_W:0] held_count;
+  logic held_return;
+
   // usage return, in the cycle admission applies it
   logic return_valid;
   logic [RELEASE_GROUP_W-1:0] return_group;
@@ -55,6 +59,8 @@ interface khb_audit_if;
       output release_lost,
       output release_list_count,
       output splice_count,
+      output held_count,
+      output held_return,
       output return_valid,
       output return_group,
       output return_amount
@@ -73,6 +79,8 @@ interface khb_audit_if;
       input release_lost,
       input release_list_count,
       input splice_count,
+      input held_count,
+      input held_return,
       input return_valid,
       input return_group,
       input return_amount,
