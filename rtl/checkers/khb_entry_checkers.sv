@@ -28,10 +28,16 @@ module khb_entry_checkers
         .splice_list(g_bank[bank].u_bank.splice_list),
         .quarantined(g_bank[bank].u_bank.quarantined),
         .response_link_error(g_bank[bank].u_bank.link2_uncorrectable),
-        .write_ptr(u_matcher.u_reader.write_ptr),
+        .release_clear(audit_bus.release_clear),
+        .release_slot(audit_bus.release_slot),
+        .hold_taken(gate_bus.hold_taken),
+        .hold_crossing(gate_bus.release_crossing),
+        .held_valid(gate_bus.held_valid),
+        .held_ready(gate_bus.held_ready),
+        .held_list(gate_bus.held_list[bank]),
+        .held_list_bad(gate_bus.held_list_bad[bank]),
         .walk_start(u_matcher.u_reader.slot_load),
         .walk_start_crossing(u_matcher.u_reader.slot_crossing),
-        .walk_start_lost(u_matcher.u_reader.slot_lost),
         .walk_start_list_bad(u_matcher.u_reader.slot_uncorrectable.list[bank]),
         .walk_end(u_matcher.u_reader.issue_retire)
     );

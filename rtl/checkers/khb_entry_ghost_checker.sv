@@ -1,8 +1,10 @@
 module khb_entry_ghost_checker
   import khb_pkg::*;
 #(
-    parameter  int DEPTH  = BANK_DEPTH,
-    localparam int RANK_W = ENTRY_W + 1
+    parameter  int DEPTH      = BANK_DEPTH,
+    localparam int RANK_W     = ENTRY_W + 1,
+    localparam int HOLD_TAG_W = RUN_INDEX_W + 1,
+    localparam int HOLD_TAGS  = 1 << HOLD_TAG_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +32,9 @@ module khb_entry_ghost_checker
     input list_t splice_list,
     input logic writeback_grant,
     input logic [ENTRY_W-1:0] writeback_entry,
-    input logic [ENTRY_W-1:0] writeback_next
+    input logic [ENTRY_W-1:0] writeback_next,
+    input logic hold_taken,
+    input logic [CROSSING_W-1:0] hold_crossing
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -78,6 +82,25 @@ module khb_entry_ghost_checker
   logic [RANK_W-1:0] list_count[NUM_SLOTS];
   logic [2:0] list_queued[NUM_SLOTS];
 
+  // A held list leaves its slot while its entries stay listed, and the slot starts a new list.
+  // Held lists are told apart by a tag in hold order and keep their own count.
+  logic on_hold[DEPTH];
+  logic [HOLD_TAG_W-1:0] hold_tag[DEPTH];
+  logic [HOLD_TAG_W-1:0] hold_head;
+  logic [RANK_W-1:0] held_count[HOLD_TAGS];
+  logic splice_held;
+
+  assign splice_held = owner[splice_list.head] == LISTED && on_hold[splice_list.head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_head <= '0;
+    end else if (hold_taken) begin
+      hold_head <= hold_head + 1'b1;
+      held_count[hold_head] <= list_count[hold_crossing];
+    end
+  end
+
   always_ff @(posedge clk) begin
     logic [ENTRY_W-1:0] entry;
     logic [CROSSING_W-1:0] list;
@@ -111,11 +134,24 @@ module khb_entry_ghost_checker
           rank[entry]  <= free_base + ghost_free + RANK_W'(step);
           entry = ghost_next[entry];
         end
-        list_count[list] <= '0;
+        if (!splice_held) begin
+          list_count[list] <= '0;
+        end
         ghost_free <= ghost_free + RANK_W'(splice_list.count);
       end
 
+      if (hold_taken) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          if (owner[index] == LISTED && !on_hold[index] && owner_list[index] == hold_crossing) begin
+            on_hold[index]  <= 1'b1;
+            hold_tag[index] <= hold_head;
+          end
+        end
+        list_count[hold_crossing] <= '0;
+      end
+
       if (append_valid) begin
+        on_hold[prefetch_entry] <= 1'b0;
         owner[prefetch_entry] <= QUEUED;
         owner_list[prefetch_entry] <= append_stamp;
         rank[prefetch_entry] <= list_count[append_stamp];
@@ -177,7 +213,7 @@ module khb_entry_ghost_checker
   ghost_listed_link_in_list :
   assert property (@(posedge clk) disable iff (!checking)
       append_grant && rank[append_entry] != '0 |->
-      owner[append_written_next] == LISTED &&
+      owner[append_written_next] == LISTED && !on_hold[append_written_next] &&
       owner_list[append_written_next] == owner_list[append_entry] &&
       rank[append_written_next] + 1'b1 == rank[append_entry]);
 
@@ -205,24 +241,36 @@ module khb_entry_ghost_checker
   ghost_append_at_list_head :
   assert property (@(posedge clk) disable iff (!checking)
       append_valid && list_count[append_stamp] != '0 |->
-      owner[append_next][1] && owner_list[append_next] == append_stamp &&
+      owner[append_next][1] && !(owner[append_next] == LISTED && on_hold[append_next]) &&
+      owner_list[append_next] == append_stamp &&
       rank[append_next] + 1'b1 == list_count[append_stamp]);
 
   ghost_splice_of_whole_list :
   assert property (@(posedge clk) disable iff (!checking)
-      splice_grant |->
+      splice_grant && !splice_held |->
       owner[splice_list.head] == LISTED && owner[splice_list.tail] == LISTED &&
+      !on_hold[splice_list.tail] &&
       owner_list[splice_list.tail] == owner_list[splice_list.head] &&
       rank[splice_list.tail] == '0 &&
       RANK_W'(splice_list.count) == list_count[owner_list[splice_list.head]] &&
       rank[splice_list.head] + 1'b1 == list_count[owner_list[splice_list.head]] &&
       list_queued[owner_list[splice_list.head]] == '0);
 
+  ghost_splice_of_whole_held_list :
+  assert property (@(posedge clk) disable iff (!checking)
+      splice_grant && splice_held |->
+      owner[splice_list.tail] == LISTED && on_hold[splice_list.tail] &&
+      hold_tag[splice_list.tail] == hold_tag[splice_list.head] &&
+      rank[splice_list.tail] == '0 &&
+      RANK_W'(splice_list.count) == held_count[hold_tag[splice_list.head]] &&
+      rank[splice_list.head] + 1'b1 == held_count[hold_tag[splice_list.head]]);
+
   assign splice_stamp = owner_list[splice_list.head];
 
+  // appends of a new list of the same crossing can meet the splice of a held list
   ghost_splice_after_appends :
   assert property (@(posedge clk) disable iff (!checking)
-      splice_grant |->
+      splice_grant && !splice_held |->
       !(append_valid && append_stamp == splice_stamp) &&
       !(append_history_valid[0] && append_history_stamp[0] == splice_stamp) &&
       !(append_history_valid[1] && append_history_stamp[1] == splice_stamp));

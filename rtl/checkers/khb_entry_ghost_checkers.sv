@@ -33,7 +33,9 @@ module khb_entry_ghost_checkers
         .splice_list(g_bank[bank].u_bank.splice_list),
         .writeback_grant(g_bank[bank].u_bank.writeback_link_grant),
         .writeback_entry(g_bank[bank].u_bank.writeback_link_entry),
-        .writeback_next(g_bank[bank].u_bank.writeback_link_value.next)
+        .writeback_next(g_bank[bank].u_bank.writeback_link_value.next),
+        .hold_taken(gate_bus.hold_taken),
+        .hold_crossing(gate_bus.release_crossing)
     );
   end
 
