@@ -1,11 +1,9 @@
 module khb_entry_checker
   import khb_pkg::*;
 #(
-    parameter  int DEPTH         = BANK_DEPTH,
-    localparam int RUN_POINTER_W = RUN_INDEX_W + 1,
-    localparam int FETCH_DEPTH   = 1 << RUN_POINTER_W,
-    localparam int HOLD_TAG_W    = RUN_INDEX_W + 1,
-    localparam int HOLD_TAGS     = 1 << HOLD_TAG_W
+    parameter  int DEPTH      = BANK_DEPTH,
+    localparam int HOLD_TAG_W = RUN_INDEX_W + 1,
+    localparam int HOLD_TAGS  = 1 << HOLD_TAG_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +19,7 @@ module khb_entry_checker
     input logic [ENTRY_W-1:0] pop_entry,
     input logic read_grant,
     input logic [ENTRY_W-1:0] read_entry,
+    input logic [CROSSING_W-1:0] read_crossing,
     input logic splice_grant,
     input list_t splice_list,
     input logic quarantined,
@@ -33,9 +32,8 @@ module khb_entry_checker
     input logic held_ready,
     input list_t held_list,
     input logic held_list_bad,
-    input logic fetch_grant,
-    input logic [CROSSING_W-1:0] fetch_slot,
     input logic walk_start,
+    input logic [CROSSING_W-1:0] walk_start_crossing,
     input logic walk_start_list_bad,
     input logic walk_end
 );
@@ -51,31 +49,6 @@ module khb_entry_checker
       reset_seen <= 1'b1;
     end
   end
-
-  // crossings of the fetched runs, which are walked in fetch order
-  logic [CROSSING_W-1:0] fetched_crossing[FETCH_DEPTH];
-  logic [RUN_POINTER_W-1:0] fetch_head;
-  logic [RUN_POINTER_W-1:0] walk_head;
-  logic [CROSSING_W-1:0] walk_start_crossing;
-  logic [CROSSING_W-1:0] walk_crossing;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_head <= '0;
-      walk_head  <= '0;
-    end else begin
-      if (fetch_grant) begin
-        fetch_head <= fetch_head + 1'b1;
-        fetched_crossing[fetch_head] <= fetch_slot;
-      end
-      if (walk_start) begin
-        walk_head <= walk_head + 1'b1;
-        walk_crossing <= walk_start_crossing;
-      end
-    end
-  end
-
-  assign walk_start_crossing = fetched_crossing[walk_head];
 
   // held crossings in hold order
   // A held list keeps its entries after its slot is cleared, and the same crossing number can
@@ -230,13 +203,9 @@ module khb_entry_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || sweeping)
       pop_grant |-> !listed[pop_entry]);
 
-  walk_of_fetched_run :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      walk_start |-> walk_head != fetch_head);
-
   read_of_listed_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || sweeping)
-      read_grant |-> listed[read_entry] && owner[read_entry] == walk_crossing);
+      read_grant |-> listed[read_entry] && owner[read_entry] == read_crossing);
 
   splice_frees_its_list :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !splice_bad);

@@ -23,6 +23,7 @@ module khb_entry_checkers
         .pop_entry(g_bank[bank].u_bank.pop_entry),
         .read_grant(g_bank[bank].u_bank.read_grant),
         .read_entry(g_bank[bank].u_bank.read_entry),
+        .read_crossing(u_matcher.u_reader.issue_crossing),
         .splice_grant(g_bank[bank].u_bank.splice_grant),
         .splice_list(g_bank[bank].u_bank.splice_list),
         .quarantined(g_bank[bank].u_bank.quarantined),
@@ -35,9 +36,8 @@ module khb_entry_checkers
         .held_ready(gate_bus.held_ready),
         .held_list(gate_bus.held_list[bank]),
         .held_list_bad(gate_bus.held_list_bad[bank]),
-        .fetch_grant(u_matcher.u_reader.index_read_request && u_matcher.u_reader.index_read_grant),
-        .fetch_slot(u_matcher.u_reader.index_read_slot),
         .walk_start(u_matcher.u_reader.slot_load),
+        .walk_start_crossing(u_matcher.u_reader.slot_crossing),
         .walk_start_list_bad(u_matcher.u_reader.slot_uncorrectable.list[bank]),
         .walk_end(u_matcher.u_reader.issue_retire)
     );
