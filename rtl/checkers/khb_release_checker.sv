@@ -25,7 +25,24 @@ module khb_release_checker
     input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] audit_splice_count,
     input logic return_valid,
     input logic [RELEASE_GROUP_W-1:0] return_group,
-    input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] return_amount
+    input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] return_amount,
+    input logic read_request,
+    input logic release_valid,
+    input logic [NUM_BANKS-1:0] splice_coming,
+    input list_t [NUM_BANKS-1:0] splice_list,
+    input logic [NUM_BANKS-1:0] bank_quarantined,
+    input logic gate_ready,
+    input logic gate_hold,
+    input logic [CROSSING_W-1:0] gate_crossing,
+    input logic hold_taken,
+    input logic held_valid,
+    input logic held_ready,
+    input list_t [NUM_BANKS-1:0] held_list,
+    input logic [NUM_BANKS-1:0] held_list_bad,
+    input column_counts_t held_counts,
+    input logic held_counts_bad,
+    input logic [RUN_INDEX_W:0] held_count,
+    input logic held_return
 );
 
   // The simulator can see a clock edge at time zero, before the testbench drives reset, so
@@ -44,8 +61,9 @@ module khb_release_checker
   localparam logic [RELEASE_GROUP_W-1:0] LAST_GROUP = RELEASE_GROUP_W'(RELEASE_GROUPS - 1);
 
   logic [DEPTH-1:0] started;
+  logic [DEPTH-1:0] held_started;
+  logic return_before;
   logic [2:0][CROSSING_W-1:0] slot_history;
-  logic data_before;
   logic usage_before;
   logic [RELEASE_GROUP_W-1:0] next_group;
 
@@ -61,11 +79,14 @@ module khb_release_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started <= '0;
+      held_started <= '0;
+      return_before <= 1'b0;
     end else begin
       started <= {started[DEPTH-2:0], start};
+      held_started <= {held_started[DEPTH-2:0], hold_taken};
+      return_before <= held_ready;
     end
     slot_history <= {slot_history[1:0], read_slot};
-    data_before  <= data_stage;
     usage_before <= usage_valid;
     next_group   <= usage_group + 1'b1;
   end
@@ -94,10 +115,16 @@ module khb_release_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start |-> read_slot == expiry_ptr && expiry_ptr != trigger_ptr);
 
-  // usage groups in order
+  // usage groups in order, the first one after the read data of a release or at a held return
+  logic load_before;
+
+  always_ff @(posedge clk) begin
+    load_before <= (data_stage && !held_started[1]) || held_ready;
+  end
+
   usage_group_first :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
-      usage_valid && usage_group == '0 |-> data_before);
+      usage_valid && usage_group == '0 |-> load_before);
 
   usage_group_next :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -112,16 +139,28 @@ module khb_release_checker
 
   assign unused_read = ^{read_data.drop_mask, read_uncorrectable.list, read_uncorrectable.drop_mask};
 
-  column_counts_t read_counts;
   logic read_lost;
   logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] read_lists;
+  column_counts_t loaded_counts;
+  logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] loaded_lists;
 
   always_ff @(posedge clk) begin
     if (data_stage) begin
-      read_counts <= read_data.column_count;
-      read_lost   <= read_uncorrectable.column_count;
+      read_lost <= read_uncorrectable.column_count;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         read_lists[bank] <= read_data.list[bank].count;
+      end
+    end
+    if (data_stage && !held_started[1]) begin
+      loaded_counts <= read_data.column_count;
+    end else if (held_ready) begin
+      loaded_counts <= held_counts;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (data_stage) begin
+        loaded_lists[bank] <= read_data.list[bank].count;
+      end else if (held_ready) begin
+        loaded_lists[bank] <= held_list[bank].count;
       end
     end
   end
@@ -139,18 +178,121 @@ module khb_release_checker
 
   return_starts_at_clear :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      audit_clear |-> return_valid == !audit_lost && return_group == '0);
+      audit_clear && !held_started[2] |-> return_valid == !audit_lost && return_group == '0);
 
-  return_of_read_counts :
+  return_of_loaded_counts :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      return_valid |-> return_amount == read_counts[int'(return_group)*RELEASE_GROUP+:RELEASE_GROUP]);
+      return_valid |->
+      return_amount == loaded_counts[int'(return_group)*RELEASE_GROUP+:RELEASE_GROUP]);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     splice_count_while_waiting :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         audit_splice_count[bank] != '0 |->
-        splice_valid[bank] && audit_splice_count[bank] == read_lists[bank]);
+        splice_valid[bank] && audit_splice_count[bank] == loaded_lists[bank]);
   end
+
+  // holds
+  logic gate_for_expiry;
+
+  assign gate_for_expiry = gate_crossing == expiry_ptr;
+
+  hold_taken_only_with_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hold_taken |-> start && gate_hold && gate_for_expiry);
+
+  hold_whenever_copy_runs :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      start |-> hold_taken == !(gate_ready && gate_for_expiry));
+
+  hold_splices_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_started != '0 |-> splice_valid == '0 && splice_coming == '0);
+
+  hold_returns_no_usage :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_started[1] |-> !release_valid);
+
+  hold_clear_returns_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      audit_clear && held_started[2] |-> !return_valid);
+
+  // held returns
+  logic [RUN_INDEX_W:0] held_total;
+  logic usage_in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_total <= '0;
+    end else begin
+      held_total <= held_total + (RUN_INDEX_W + 1)'(hold_taken) - (RUN_INDEX_W + 1)'(held_ready);
+    end
+  end
+
+  assign usage_in_flight = usage_valid && usage_group != LAST_GROUP;
+
+  held_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_count == held_total);
+
+  held_return_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_return == held_ready);
+
+  held_ready_needs_offer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_ready |-> held_valid && ready && held_total != '0);
+
+  held_return_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_ready |-> !read_request && !start && started == '0 && !return_before &&
+      splice_valid == '0 && !usage_in_flight);
+
+  held_return_not_kept_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_valid && ready && !read_request && started == '0 && !return_before &&
+      splice_valid == '0 && !usage_in_flight |-> held_ready);
+
+  list_t [NUM_BANKS-1:0] returned_lists;
+  logic [NUM_BANKS-1:0] returned_spliced;
+  logic returned_counts_bad;
+  logic [NUM_BANKS-1:0] coming_before;
+  logic splice_loaded_before;
+
+  always_ff @(posedge clk) begin
+    if (held_ready) begin
+      returned_lists <= held_list;
+      returned_counts_bad <= held_counts_bad;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        returned_spliced[bank] <= !held_list_bad[bank] && !bank_quarantined[bank] &&
+            held_list[bank].count != '0;
+      end
+    end
+    coming_before <= splice_coming;
+    splice_loaded_before <= (data_stage && !held_started[1]) || held_ready;
+  end
+
+  held_return_usage :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      return_before |-> return_valid == !returned_counts_bad && return_group == '0);
+
+  held_return_splices_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      return_before |-> splice_valid == returned_spliced);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_returned
+    held_return_list :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        return_before && splice_valid[bank] |-> splice_list[bank] == returned_lists[bank]);
+  end
+
+  splice_coming_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
+      splice_loaded_before |-> splice_valid == coming_before);
+
+  hold_seen :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_taken);
+
+  held_return_seen :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_ready);
 
 endmodule
 
@@ -179,5 +321,22 @@ bind khb_release khb_release_checker u_checker (
     .audit_splice_count(audit_bus.splice_count),
     .return_valid(audit_bus.return_valid),
     .return_group(audit_bus.return_group),
-    .return_amount(audit_bus.return_amount)
+    .return_amount(audit_bus.return_amount),
+    .read_request(index_bus.read_request),
+    .release_valid(usage_bus.release_valid),
+    .splice_coming(usage_bus.splice_coming),
+    .splice_list(splice_list),
+    .bank_quarantined(bank_quarantined),
+    .gate_ready(gate_bus.release_ready),
+    .gate_hold(gate_bus.release_hold),
+    .gate_crossing(gate_bus.release_crossing),
+    .hold_taken(gate_bus.hold_taken),
+    .held_valid(gate_bus.held_valid),
+    .held_ready(gate_bus.held_ready),
+    .held_list(gate_bus.held_list),
+    .held_list_bad(gate_bus.held_list_bad),
+    .held_counts(gate_bus.held_counts),
+    .held_counts_bad(gate_bus.held_counts_bad),
+    .held_count(audit_bus.held_count),
+    .held_return(audit_bus.held_return)
 );

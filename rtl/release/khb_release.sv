@@ -12,10 +12,14 @@ module khb_release
     khb_gate_if.releaser gate_bus
 );
 
+  localparam logic [RELEASE_GROUP_W-1:0] LAST_GROUP = RELEASE_GROUP_W'(RELEASE_GROUPS - 1);
+
   logic [CROSSING_W-1:0] settled_trigger;
   logic [CROSSING_W-1:0] closed_limit;
   logic closed;
   logic gate_open;
+  logic hold_open;
+  logic due;
   logic busy;
   logic start;
   logic skip;
@@ -24,10 +28,22 @@ module khb_release
   logic read_wait;
   logic data_stage;
   logic clear_stage;
+  logic holding;
   logic [CROSSING_W-1:0] read_crossing;
   logic [CROSSING_W-1:0] clear_crossing;
 
-  // slot contents, captured with the read data
+  // held return
+  logic return_stage;
+  logic return_after;
+  logic usage_busy;
+  logic [RUN_INDEX_W:0] held_count;
+
+  // slot contents, captured with the read data or the held word
+  logic load;
+  list_t [NUM_BANKS-1:0] load_lists;
+  logic [NUM_BANKS-1:0] load_lists_bad;
+  column_counts_t load_counts;
+  logic load_counts_bad;
   list_t [NUM_BANKS-1:0] lists;
   column_counts_t counts;
   logic counts_lost;
@@ -59,25 +75,34 @@ module khb_release
   // expiry is the release candidate, so its own offset is zero
   assign closed = crossing_offset(closed_limit, time_bus.expiry_ptr) != '0;
   assign gate_open = gate_bus.release_ready && gate_bus.release_crossing == time_bus.expiry_ptr;
+  assign hold_open = gate_bus.release_hold && gate_bus.release_crossing == time_bus.expiry_ptr;
+  assign due = ready && closed && (gate_open || hold_open);
 
   // The expiry pointer moves with the clear write, so a new read waits for that stage and for
   // every splice of the previous release. Releases are then four cycles apart, which is also
-  // the length of one usage return.
-  assign busy = read_wait || data_stage || clear_stage || (|splice_pending);
+  // the length of one usage return. A held return counts as a release read two cycles before.
+  assign busy = read_wait || data_stage || clear_stage || return_after || (|splice_pending);
 
-  assign index_bus.read_request = ready && closed && gate_open && !busy;
+  assign index_bus.read_request = due && !busy;
   assign index_bus.read_slot = time_bus.expiry_ptr;
   assign start = index_bus.read_request && index_bus.read_grant;
+
+  // a crossing whose copy is still running is held
+  assign gate_bus.hold_taken = start && !gate_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_wait   <= 1'b0;
       data_stage  <= 1'b0;
       clear_stage <= 1'b0;
+      holding     <= 1'b0;
     end else begin
       read_wait   <= start;
       data_stage  <= read_wait;
       clear_stage <= data_stage;
+      if (start) begin
+        holding <= !gate_open;
+      end
     end
   end
 
@@ -90,20 +115,47 @@ module khb_release
     end
   end
 
+  // The held return has no read latency, so it also waits until the usage groups of the
+  // previous release have gone out.
+  assign usage_busy = usage_active && usage_group != LAST_GROUP;
+  assign return_stage = ready && gate_bus.held_valid && !due && !busy && !usage_busy;
+  assign gate_bus.held_ready = return_stage;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_after <= 1'b0;
+      held_count   <= '0;
+    end else begin
+      return_after <= return_stage;
+      if (gate_bus.hold_taken) begin
+        held_count <= held_count + 1'b1;
+      end else if (return_stage) begin
+        held_count <= held_count - 1'b1;
+      end
+    end
+  end
+
   // capture the slot
+  assign load = (data_stage && !holding) || return_stage;
+  assign load_lists = return_stage ? gate_bus.held_list : index_bus.read_data.list;
+  assign load_lists_bad = return_stage ? gate_bus.held_list_bad : index_bus.read_uncorrectable.list;
+  assign load_counts = return_stage ? gate_bus.held_counts : index_bus.read_data.column_count;
+  assign load_counts_bad = return_stage ? gate_bus.held_counts_bad :
+      index_bus.read_uncorrectable.column_count;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      quarantine_wanted[bank] = index_bus.read_uncorrectable.list[bank];
-      splice_wanted[bank] = !index_bus.read_uncorrectable.list[bank] &&
-          !bank_quarantined[bank] && index_bus.read_data.list[bank].count != '0;
+      quarantine_wanted[bank] = (data_stage || return_stage) && load_lists_bad[bank];
+      splice_wanted[bank] = load && !load_lists_bad[bank] && !bank_quarantined[bank] &&
+          load_lists[bank].count != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_stage) begin
-      lists <= index_bus.read_data.list;
-      counts <= index_bus.read_data.column_count;
-      counts_lost <= index_bus.read_uncorrectable.column_count;
+    if (data_stage || return_stage) begin
+      lists <= load_lists;
+      counts <= load_counts;
+      counts_lost <= load_counts_bad;
     end
   end
 
@@ -112,9 +164,9 @@ module khb_release
       splice_pending   <= '0;
       quarantine_pulse <= '0;
     end else begin
-      quarantine_pulse <= data_stage ? quarantine_wanted : '0;
+      quarantine_pulse <= quarantine_wanted;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (data_stage && splice_wanted[bank]) begin
+        if (splice_wanted[bank]) begin
           splice_pending[bank] <= 1'b1;
         end else if (splice_ready[bank]) begin
           splice_pending[bank] <= 1'b0;
@@ -150,32 +202,31 @@ module khb_release
     if (!rst_n) begin
       usage_active <= 1'b0;
       usage_group  <= '0;
-    end else if (data_stage) begin
-      usage_active <= !index_bus.read_uncorrectable.column_count;
+    end else if (load) begin
+      usage_active <= !load_counts_bad;
       usage_group  <= '0;
     end else if (usage_active) begin
-      usage_active <= usage_group != RELEASE_GROUP_W'(RELEASE_GROUPS - 1);
+      usage_active <= usage_group != LAST_GROUP;
       usage_group  <= usage_group + 1'b1;
     end
   end
 
-  // A decision can see the first usage group from a take in the read data cycle, before the
-  // splice is registered, so the banks of that slot count as coming from that cycle.
-  assign usage_bus.splice_coming = splice_pending | (data_stage ? splice_wanted : '0);
+  // A decision can see the first usage group from a take in the load cycle, before the splice
+  // is registered, so the banks of that slot count as coming from that cycle.
+  assign usage_bus.splice_coming = splice_pending | splice_wanted;
 
   // Admission registers the return, so each group goes out one cycle ahead. The first group
-  // comes straight from the read data.
+  // comes straight from the read data or the held word.
   logic [RELEASE_GROUP_W-1:0] ahead_group;
   logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] applied_amount;
 
-  assign ahead_group = data_stage ? '0 : usage_group + 1'b1;
-  assign usage_bus.release_valid = data_stage ? !index_bus.read_uncorrectable.column_count :
-      usage_active && usage_group != RELEASE_GROUP_W'(RELEASE_GROUPS - 1);
+  assign ahead_group = load ? '0 : usage_group + 1'b1;
+  assign usage_bus.release_valid = load ? !load_counts_bad : usage_busy;
   assign usage_bus.release_group = ahead_group;
 
   always_comb begin
     for (int column = 0; column < RELEASE_GROUP; column++) begin
-      usage_bus.release_amount[column] = data_stage ? index_bus.read_data.column_count[column] :
+      usage_bus.release_amount[column] = load ? load_counts[column] :
           counts[int'(ahead_group)*RELEASE_GROUP+column];
       applied_amount[column] = counts[int'(usage_group)*RELEASE_GROUP+column];
     end
@@ -185,6 +236,8 @@ module khb_release
   assign audit_bus.release_clear = clear_stage;
   assign audit_bus.release_slot  = clear_crossing;
   assign audit_bus.release_lost  = counts_lost;
+  assign audit_bus.held_count    = held_count;
+  assign audit_bus.held_return   = return_stage;
   assign audit_bus.return_valid  = usage_active;
   assign audit_bus.return_group  = usage_group;
   assign audit_bus.return_amount = applied_amount;

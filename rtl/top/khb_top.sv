@@ -207,6 +207,8 @@ module khb_top
         audit_bus.release_lost,
         audit_bus.release_list_count,
         audit_bus.splice_count,
+        audit_bus.held_count,
+        audit_bus.held_return,
         audit_bus.return_valid,
         audit_bus.return_group,
         audit_bus.return_amount

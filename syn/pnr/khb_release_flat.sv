@@ -49,10 +49,20 @@ module khb_release_flat
     output logic audit_return_valid,
     output logic [RELEASE_GROUP_W-1:0] audit_return_group,
     output logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] audit_return_amount,
+    output logic [RUN_INDEX_W:0] audit_held_count,
+    output logic audit_held_return,
 
     // matcher gate
     input logic gate_release_ready,
-    input logic [CROSSING_W-1:0] gate_release_crossing
+    input logic [CROSSING_W-1:0] gate_release_crossing,
+    input logic gate_release_hold,
+    output logic gate_hold_taken,
+    input logic gate_held_valid,
+    output logic gate_held_ready,
+    input list_t [NUM_BANKS-1:0] gate_held_list,
+    input logic [NUM_BANKS-1:0] gate_held_list_bad,
+    input column_counts_t gate_held_counts,
+    input logic gate_held_counts_bad
 );
 
   khb_timebase_if time_bus ();
@@ -108,10 +118,20 @@ module khb_release_flat
   assign audit_return_valid = audit_bus.return_valid;
   assign audit_return_group = audit_bus.return_group;
   assign audit_return_amount = audit_bus.return_amount;
+  assign audit_held_count = audit_bus.held_count;
+  assign audit_held_return = audit_bus.held_return;
 
   // matcher gate
   assign gate_bus.release_ready = gate_release_ready;
   assign gate_bus.release_crossing = gate_release_crossing;
+  assign gate_bus.release_hold = gate_release_hold;
+  assign gate_hold_taken = gate_bus.hold_taken;
+  assign gate_bus.held_valid = gate_held_valid;
+  assign gate_held_ready = gate_bus.held_ready;
+  assign gate_bus.held_list = gate_held_list;
+  assign gate_bus.held_list_bad = gate_held_list_bad;
+  assign gate_bus.held_counts = gate_held_counts;
+  assign gate_bus.held_counts_bad = gate_held_counts_bad;
 
   khb_release u_release (
       .clk(clk),

@@ -16,8 +16,13 @@ from admission_model import (
     QUOTA_RESET,
     RECORD_W,
     REFUSED,
+    COUNT_LSB,
+    LIST_LSB,
+    LIST_W,
     RESERVE,
+    SLOT_COUNT_W,
     AdmissionModel,
+    field,
 )
 
 CLOCK_NS = 4
@@ -29,6 +34,7 @@ RELEASE_GROUP = 4
 TAKE_TO_DECIDE = 2
 TAKE_TO_WRITE = 3
 READ_TO_RETURN = 3
+READ_TO_DATA = 2
 START_LIMIT = 6000
 WAIT_LIMIT = 40
 ALL_BANKS = (1 << NUM_BANKS) - 1
@@ -73,6 +79,15 @@ class ReleaseBench:
         self.offset = [0] * NUM_COLUMNS
         self.check_counters = False
 
+        # the test plays the matcher: crossings not yet copied, crossings to hold, held words to offer
+        self.blocked = set()
+        self.holds = set()
+        self.held = deque()
+        self.offering = False
+        self.captures = {}
+        self.holds_taken = []
+        self.held_returns = []
+
     def signal(self, name):
         return int(getattr(self.dut, name).value)
 
@@ -104,6 +119,7 @@ class ReleaseBench:
         dut.reload_valid.value = 0
         dut.reload_column.value = 0
         dut.reload_value.value = 0
+        self.drive_gate()
         self.drive_time()
         self.drive_config()
         dut.rst_n.value = 0
@@ -139,6 +155,7 @@ class ReleaseBench:
         self.drive_config()
         dut.ready.value = int(self.started)
         self.drive_reload()
+        self.drive_gate()
         offered = self.records[0] if self.records else None
         dut.record_valid.value = int(offered is not None)
         if offered:
@@ -163,12 +180,33 @@ class ReleaseBench:
             raise GapError(f"cycle {cycle}: record of column {offered[0]} offered for {WAIT_LIMIT} cycles")
 
         # release start: the slot is read now and its usage returns from three cycles on
+        hold_taken = self.signal("hold_taken")
+        if hold_taken and not self.signal("release_start"):
+            raise GapError(f"cycle {cycle}: hold_taken without a release start")
         if self.signal("release_start"):
             slot = self.model.release(self.expiry)
-            self.releases.append((cycle, self.expiry, sum(slot.counts)))
-            for group in range(NUM_COLUMNS // RELEASE_GROUP):
-                amounts = slot.counts[group * RELEASE_GROUP:(group + 1) * RELEASE_GROUP]
-                self.returns.setdefault(cycle + READ_TO_RETURN + group, []).append((group, amounts))
+            held = self.expiry in self.holds
+            if bool(hold_taken) != held:
+                raise GapError(f"cycle {cycle}: crossing {self.expiry} started with hold_taken {hold_taken}")
+            if held:
+                self.holds_taken.append((cycle, self.expiry))
+                self.captures[cycle + READ_TO_DATA] = (self.expiry, slot)
+            else:
+                self.releases.append((cycle, self.expiry, sum(slot.counts)))
+                self.schedule_return(cycle + READ_TO_RETURN, slot.counts)
+        capture = self.captures.pop(cycle, None)
+        if capture:
+            self.keep(*capture)
+
+        # held return: usage of group k comes back in cycle h + 1 + k
+        if self.signal("held_ready"):
+            if not (self.offering and self.held):
+                raise GapError(f"cycle {cycle}: held_ready with nothing offered")
+            crossing, counts, _, _ = self.held.popleft()
+            self.held_returns.append((cycle, crossing, self.expiry, self.trigger))
+            self.schedule_return(cycle + 1, counts)
+        if self.signal("held_return") != self.signal("held_ready"):
+            raise GapError(f"cycle {cycle}: held_return differs from held_ready")
         if self.signal("expiry_advance"):
             self.expiry = (self.expiry + 1) % NUM_SLOTS
 
@@ -191,6 +229,50 @@ class ReleaseBench:
             self.model.usage[column] += offset - self.offset[column]
             self.offset[column] = offset
         self.check_outcome()
+
+    def schedule_return(self, first, counts):
+        for group in range(NUM_COLUMNS // RELEASE_GROUP):
+            amounts = counts[group * RELEASE_GROUP:(group + 1) * RELEASE_GROUP]
+            self.returns.setdefault(first + group, []).append((group, amounts))
+
+    def keep(self, crossing, slot):
+        """Keeps the slot word that the hold read, as the crossing reader would."""
+        if not self.signal("release_read_valid") or self.signal("release_read_uncorrectable"):
+            raise GapError(f"cycle {self.cycle}: slot of held crossing {crossing} not read cleanly")
+        word = self.signal("release_read_data")
+        counts = [field(word, COUNT_LSB + column * SLOT_COUNT_W, SLOT_COUNT_W) for column in range(NUM_COLUMNS)]
+        if counts != slot.counts:
+            raise GapError(f"crossing {crossing}: index column counts {counts}, model {slot.counts}")
+        lists = field(word, LIST_LSB, NUM_BANKS * LIST_W)
+        self.held.append((crossing, slot.counts, lists, sum(slot.counts)))
+
+    def drive_gate(self):
+        dut = self.dut
+        dut.release_ready.value = int(self.expiry not in self.blocked and self.expiry not in self.holds)
+        dut.release_hold.value = int(self.expiry in self.holds)
+        offer = self.held[0] if self.offering and self.held else None
+        dut.held_valid.value = int(offer is not None)
+        dut.held_list_bad.value = 0
+        dut.held_counts_bad.value = 0
+        if offer:
+            _, counts, lists, _ = offer
+            dut.held_list.value = lists
+            dut.held_counts.value = sum(count << (SLOT_COUNT_W * column) for column, count in enumerate(counts))
+
+    def free_entries(self):
+        free = self.signal("free_count")
+        prefetch = self.signal("prefetch_count")
+        return sum(((free >> (11 * bank)) & 0x7FF) + ((prefetch >> (2 * bank)) & 3) for bank in range(NUM_BANKS))
+
+    def check_entries(self, where, held_records):
+        """Free and prefetched entries against the records that the index and the held crossings keep."""
+        live = sum(sum(slot.counts) for slot in self.model.slots.values())
+        expected = NUM_BANKS * BANK_DEPTH - live - held_records
+        if self.signal("splice_valid"):
+            raise GapError(f"{where}: splice still waiting")
+        if self.free_entries() != expected:
+            raise GapError(f"{where}: {self.free_entries()} free entries, expected {expected} with {live} records "
+                           f"in the index and {held_records} held")
 
     def drive_reload(self):
         """Drive the reload chosen for this cycle with the value the audit would send.
@@ -262,6 +344,13 @@ class ReleaseBench:
             value = (usage >> (USAGE_W * column)) & ((1 << USAGE_W) - 1)
             if value != self.model.usage[column]:
                 raise GapError(f"{where}: usage of column {column} is {value}, model {self.model.usage[column]}")
+
+    async def run_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        raise GapError(f"{what} not seen within {limit} cycles")
 
     async def before_boundary(self):
         while self.phase != PHASES - 1:
@@ -433,3 +522,115 @@ async def reload_meets_updates(dut):
     dut._log.info(f"{sum(bench.model.admitted)} admitted, {len(bench.releases)} releases, meetings {meetings}")
     if min(meetings.values()) < 20:
         raise GapError(f"too few reloads met by an update of their column: {meetings}")
+
+
+HOLD_WRITE = 40
+HOLD_CROSSINGS = range(1, 8)
+HOLD_RECORDS = 24
+HELD_CROSSING = 2
+RETURN_LIMIT = 16
+RELEASE_BUSY = 4
+
+
+async def fill_crossings(bench, crossings, per_crossing):
+    for crossing in crossings:
+        for _ in range(per_crossing):
+            bench.records.append((bench.rng.randrange(NUM_COLUMNS), bench.record(crossing)))
+    await bench.drain(WAIT_LIMIT * len(bench.records))
+    await bench.idle(16)
+
+
+async def close_up_to(bench, trigger):
+    await bench.before_boundary()
+    bench.next_trigger = trigger
+    await bench.idle(3 * PHASES)
+
+
+async def hold_one(bench, trigger, blocked=()):
+    """Fills the crossings, then holds one crossing while the trigger pointer passes it."""
+    bench.write = HOLD_WRITE
+    await bench.start()
+    bench.check_counters = True
+    await fill_crossings(bench, HOLD_CROSSINGS, HOLD_RECORDS)
+    bench.check_entries("after the fill", 0)
+
+    bench.holds.add(HELD_CROSSING)
+    bench.blocked.update(blocked)
+    await close_up_to(bench, trigger)
+    await bench.idle(2 * PHASES)
+    taken = [crossing for _, crossing in bench.holds_taken]
+    if taken != [HELD_CROSSING]:
+        raise GapError(f"holds taken of crossings {taken}")
+    if bench.signal("held_count") != 1:
+        raise GapError(f"held_count {bench.signal('held_count')} with one crossing held")
+    if not bench.held or bench.held[0][3] == 0:
+        raise GapError("held crossing kept no records")
+    bench.check_entries(f"crossing {HELD_CROSSING} held", bench.held[0][3])
+    return bench.held[0][3]
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def hold_until_copy_ends(dut):
+    """A held crossing keeps its entries and usage until the test, as the matcher, offers its word back.
+
+    Its slot is cleared and the expiry pointer moves on, so the crossing after it is released as usual.
+    The usage groups of the return must reach the counters in cycles h + 1 to h + 4.
+    """
+    bench = ReleaseBench(dut, 64)
+    held_records = await hold_one(bench, 4)
+    released = [crossing for _, crossing, _ in bench.releases]
+    if released != [NUM_SLOTS - 1, 0, 1, 3]:
+        raise GapError(f"released crossings {released} around the hold")
+
+    # nothing comes back while the copy runs
+    await bench.idle(8 * PHASES)
+    bench.check_entries(f"crossing {HELD_CROSSING} still held", held_records)
+
+    offered = bench.cycle + 1
+    bench.offering = True
+    await bench.run_until(lambda: bench.held_returns, RETURN_LIMIT, "held return")
+    returned_cycle, crossing, _, _ = bench.held_returns[0]
+    await bench.idle(2 * PHASES)
+    if crossing != HELD_CROSSING or bench.signal("held_count") != 0:
+        raise GapError(f"returned crossing {crossing}, held_count {bench.signal('held_count')}")
+    bench.check_entries("after the held return", 0)
+    dut._log.info(f"{held_records} records held, returned {returned_cycle - offered} cycles after the offer")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def held_return_behind_due_release(dut):
+    """The held word is offered in the settle phase in which the release of the next crossing becomes due.
+
+    Both crossings after the held one must be released before the return starts, and the return must start
+    only once neither release is in progress.
+    """
+    bench = ReleaseBench(dut, 65)
+    held_records = await hold_one(bench, 5, blocked=(HELD_CROSSING + 1,))
+    released = [crossing for _, crossing, _ in bench.releases]
+    if released != [NUM_SLOTS - 1, 0, 1] or bench.expiry != HELD_CROSSING + 1:
+        raise GapError(f"released crossings {released}, expiry {bench.expiry} while crossing 3 is copied")
+
+    # the copy of crossing 3 ends in the settle phase in which the held word is offered
+    await bench.idle(2 * PHASES)
+    while bench.phase != SETTLE_PHASE - 1:
+        await bench.step()
+    bench.blocked.clear()
+    bench.offering = True
+    offered = bench.cycle + 1
+    await bench.run_until(lambda: bench.held_returns, 8 * PHASES, "held return")
+    await bench.idle(2 * PHASES)
+
+    returned_cycle, crossing, expiry, trigger = bench.held_returns[0]
+    starts = {released: cycle for cycle, released, _ in bench.releases}
+    if starts.get(HELD_CROSSING + 1) != offered:
+        raise GapError(f"release of crossing 3 in cycle {starts.get(HELD_CROSSING + 1)}, offered in {offered}")
+    last = starts.get(HELD_CROSSING + 2)
+    if last is None or returned_cycle < last + RELEASE_BUSY or expiry != trigger:
+        raise GapError(
+            f"held return in cycle {returned_cycle} with expiry {expiry} and trigger {trigger}, "
+            f"releases started in cycles {starts}"
+        )
+    if crossing != HELD_CROSSING or bench.signal("held_count") != 0:
+        raise GapError(f"returned crossing {crossing}, held_count {bench.signal('held_count')}")
+    bench.check_entries("after the held return", 0)
+    dut._log.info(f"{held_records} records held, return {returned_cycle - last} cycles after the last release")

@@ -21,6 +21,19 @@ module khb_admission_release_unit
     input logic [$bits(column_record_t)-1:0] record_data,
     output logic record_ready,
 
+    // matcher gate
+    input logic release_ready,
+    input logic release_hold,
+    output logic hold_taken,
+    input logic held_valid,
+    output logic held_ready,
+    input logic [NUM_BANKS-1:0][$bits(list_t)-1:0] held_list,
+    input logic [NUM_BANKS-1:0] held_list_bad,
+    input logic [$bits(column_counts_t)-1:0] held_counts,
+    input logic held_counts_bad,
+    output logic [RUN_INDEX_W:0] held_count,
+    output logic held_return,
+
     // audit reload
     input logic reload_valid,
     input logic [COLUMN_W-1:0] reload_column,
@@ -28,6 +41,12 @@ module khb_admission_release_unit
 
     // observed
     output logic release_start,
+    output logic release_read_valid,
+    output logic [$bits(slot_t)-1:0] release_read_data,
+    output logic [$bits(slot_select_t)-1:0] release_read_uncorrectable,
+    output logic [NUM_BANKS-1:0][ENTRY_W:0] free_count,
+    output logic [NUM_BANKS-1:0][1:0] prefetch_count,
+    output logic [NUM_BANKS-1:0] splice_valid,
     output logic [NUM_BANKS-1:0] splice_coming,
     output logic [NUM_BANKS-1:0] in_service,
     output logic [NUM_BANKS-1:0] has_free,
@@ -71,9 +90,19 @@ module khb_admission_release_unit
   assign record_bus.data = record_data;
   assign record_ready = record_bus.ready;
 
-  // every crossing is copied as soon as it closes
-  assign gate_bus.release_ready = 1'b1;
+  // the test plays the matcher
+  assign gate_bus.release_ready = release_ready;
   assign gate_bus.release_crossing = expiry_ptr;
+  assign gate_bus.release_hold = release_hold;
+  assign hold_taken = gate_bus.hold_taken;
+  assign gate_bus.held_valid = held_valid;
+  assign held_ready = gate_bus.held_ready;
+  assign gate_bus.held_list = held_list;
+  assign gate_bus.held_list_bad = held_list_bad;
+  assign gate_bus.held_counts = held_counts;
+  assign gate_bus.held_counts_bad = held_counts_bad;
+  assign held_count = audit_bus.held_count;
+  assign held_return = audit_bus.held_return;
 
   // reader and scrubber idle
   assign reader_index.read_request = 1'b0;
@@ -96,6 +125,10 @@ module khb_admission_release_unit
   assign shared = audit_bus.shared;
 
   assign release_start = release_index.read_request && release_index.read_grant;
+  assign release_read_valid = release_index.read_valid;
+  assign release_read_data = release_index.read_data;
+  assign release_read_uncorrectable = release_index.read_uncorrectable;
+  assign prefetch_count = audit_bus.prefetch_count;
   assign splice_coming = usage_bus.splice_coming;
 
   logic [NUM_BANKS-1:0] data_corrected;
@@ -126,6 +159,8 @@ module khb_admission_release_unit
     assign has_free[bank] = bank_bus[bank].has_free;
     assign append_valid[bank] = bank_bus[bank].append_valid;
     assign sweeping[bank] = bank_bus[bank].sweeping;
+    assign free_count[bank] = bank_bus[bank].free_count;
+    assign splice_valid[bank] = bank_bus[bank].splice_valid;
 
     assign bank_bus[bank].read_valid = 1'b0;
     assign bank_bus[bank].read_entry = '0;

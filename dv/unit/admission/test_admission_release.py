@@ -4,7 +4,8 @@ import pytest
 from unit_build import UnitBuild
 
 UNIT_FOLDERS = ("rtl/common/", "rtl/interfaces/", "rtl/bank/", "rtl/admission/", "rtl/index/", "rtl/release/")
-TESTS = ["reserve_across_release_gap", "quota_across_release_gap", "reload_meets_updates"]
+TESTS = ["reserve_across_release_gap", "quota_across_release_gap", "reload_meets_updates", "hold_until_copy_ends",
+         "held_return_behind_due_release"]
 
 
 @pytest.fixture(scope="module")
