@@ -23,6 +23,8 @@ module khb_audit_checker
     input logic release_lost,
     input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] release_list_count,
     input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] splice_count,
+    input logic [RUN_INDEX_W:0] held_count,
+    input logic held_return,
     input logic return_valid,
     input logic [RELEASE_GROUP_W-1:0] return_group,
     input logic reload_valid,
@@ -100,9 +102,37 @@ module khb_audit_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       slot_valid && pass_hold |-> walking);
 
+  // crossings held at any time since the pass started
+  logic held_in_pass;
+  logic return_held_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_in_pass <= 1'b0;
+      return_held_before <= 1'b0;
+    end else begin
+      return_held_before <= held_return;
+      if (pass_start) begin
+        held_in_pass <= held_count != '0;
+      end else if (held_count != '0) begin
+        held_in_pass <= 1'b1;
+      end
+    end
+  end
+
   return_starts_with_clear :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      return_valid && return_group == '0 |-> release_clear && !release_lost);
+      return_valid && return_group == '0 |-> (release_clear && !release_lost) || return_held_before);
+
+  held_return_without_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_return |-> !release_clear && held_count != '0);
+
+  no_reload_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reload_valid |-> !held_in_pass);
+
+  untrusted_pass_with_hold :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) scanning && held_in_pass);
 
   reload_from_trusted_pass :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
@@ -174,10 +204,16 @@ module khb_audit_checker
     assign total = USAGE_W'(free_count[bank]) + USAGE_W'(prefetch_count[bank]) +
         USAGE_W'(splice_count[bank]) + live[bank];
 
+    // Held lists are in no place that this count sees until their return. A held list found
+    // uncorrectable at the return quarantines its bank one cycle later, so that cycle is left out.
     entries_accounted :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || undetected_upsets)
-        live_known[bank] && !bank_quarantined[bank] && !bank_sweeping[bank] && !release_clear |->
-        total == USAGE_W'(BANK_DEPTH));
+        live_known[bank] && !bank_quarantined[bank] && !bank_sweeping[bank] && !release_clear &&
+        held_count == '0 && !return_held_before |-> total == USAGE_W'(BANK_DEPTH));
+
+    no_mismatch_after_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        bank_mismatch[bank] |-> !held_in_pass);
 
     mismatch_in_service :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
@@ -217,6 +253,8 @@ bind khb_scrub_audit khb_audit_checker u_checker (
     .release_lost(audit_bus.release_lost),
     .release_list_count(audit_bus.release_list_count),
     .splice_count(audit_bus.splice_count),
+    .held_count(audit_bus.held_count),
+    .held_return(audit_bus.held_return),
     .return_valid(audit_bus.return_valid),
     .return_group(audit_bus.return_group),
     .reload_valid(audit_bus.reload_valid),

@@ -12,6 +12,8 @@ module khb_scrubber_checker
     input logic [CROSSING_W-1:0] expiry_ptr,
     input logic [NUM_BANKS-1:0] bank_quarantined,
     input logic [NUM_BANKS-1:0] rebuild,
+    input logic [RUN_INDEX_W:0] held_count,
+    input logic held_return,
     input logic [NUM_BANKS-1:0] data_request,
     input logic [NUM_BANKS-1:0] data_grant,
     input logic [NUM_BANKS-1:0][PASS_W-1:0] data_passes,
@@ -241,9 +243,18 @@ module khb_scrubber_checker
       slot_valid && slot_unused && read_uncorrectable != '0);
 
   // Rebuild. Each quarantine counts the crossings from the expiry pointer up to the write
-  // pointer, and every move of the expiry pointer takes one off. The rebuild must come once
-  // the count has run out, and not before.
+  // pointer, and every move of the expiry pointer takes one off. The count runs out one cycle
+  // after the noted crossing counts as released, and the crossings held in that cycle must then
+  // all be returned. The rebuild must come once both hold, and not before.
   localparam int REBUILD_DELAY = 3;
+
+  logic [RUN_INDEX_W:0] last_held_count;
+  logic last_held_return;
+
+  always_ff @(posedge clk) begin
+    last_held_count  <= held_count;
+    last_held_return <= held_return;
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_rebuild
     logic [CROSSING_W:0] open_left;
@@ -251,6 +262,24 @@ module khb_scrubber_checker
     logic waiting;
     logic rebuilt;
     logic [1:0] overdue;
+    logic counted;
+    logic [RUN_INDEX_W:0] held_left;
+    logic [RUN_INDEX_W:0] held_left_now;
+    logic free_to_rebuild;
+
+    // crossings held when the noted one was released and not returned before this cycle
+    assign held_left_now = counted ? held_left : last_held_count - (RUN_INDEX_W + 1)'(last_held_return);
+    assign free_to_rebuild = waiting && open_left == '0 && held_left_now == '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !waiting || open_left != '0) begin
+        counted   <= 1'b0;
+        held_left <= '0;
+      end else begin
+        counted   <= 1'b1;
+        held_left <= held_left_now - (RUN_INDEX_W + 1)'(held_return);
+      end
+    end
 
     always_ff @(posedge clk) begin
       last_expiry <= expiry_ptr;
@@ -276,7 +305,7 @@ module khb_scrubber_checker
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !waiting || rebuilt || open_left != '0) begin
+      if (!rst_n || !free_to_rebuild || rebuilt) begin
         overdue <= '0;
       end else if (overdue != '1) begin
         overdue <= overdue + 1'b1;
@@ -285,7 +314,7 @@ module khb_scrubber_checker
 
     rebuild_after_release :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        rebuild[bank] |-> waiting && open_left == '0);
+        rebuild[bank] |-> free_to_rebuild);
 
     rebuild_without_delay :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -301,6 +330,10 @@ module khb_scrubber_checker
 
     rebuild_seen :
     cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) rebuild[bank]);
+
+    rebuild_waits_for_held :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        waiting && open_left == '0 && held_left_now != '0);
   end
 
 endmodule
@@ -312,6 +345,8 @@ bind khb_scrubber khb_scrubber_checker #(
     .*,
     .write_ptr(time_bus.write_ptr),
     .expiry_ptr(time_bus.expiry_ptr),
+    .held_count(audit_bus.held_count),
+    .held_return(audit_bus.held_return),
     .index_request(index_bus.read_request),
     .index_grant(index_bus.read_grant),
     .read_data(index_bus.read_data),

@@ -94,11 +94,14 @@ module khb_scrub_audit
   logic return_counted;
   logic return_use;
 
+  // A held return comes without a slot clear, and its crossing has already left the index.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       return_counted <= 1'b0;
     end else if (audit_bus.release_clear) begin
       return_counted <= release_passed && !audit_bus.release_lost;
+    end else if (audit_bus.held_return) begin
+      return_counted <= 1'b0;
     end
   end
 
@@ -210,7 +213,23 @@ module khb_scrub_audit
     end
   end
 
-  assign trusted = !broken && !broken_now && unknown_open == '0;
+  // A held crossing keeps entries and usage that no slot shows, so the pass proves nothing.
+  logic held_now;
+  logic held_seen;
+
+  assign held_now = audit_bus.held_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_seen <= 1'b0;
+    end else if (pass_start) begin
+      held_seen <= held_now;
+    end else if (held_now) begin
+      held_seen <= 1'b1;
+    end
+  end
+
+  assign trusted = !broken && !broken_now && unknown_open == '0 && !held_seen && !held_now;
 
   // pass sequence
   always_ff @(posedge clk) begin
@@ -305,7 +324,7 @@ module khb_scrub_audit
   logic [NUM_BANKS-1:0][USAGE_W-1:0] bank_total;
   logic bank_check;
 
-  assign bank_check = state == AUDIT_CHECK && !audit_bus.release_clear;
+  assign bank_check = state == AUDIT_CHECK && !audit_bus.release_clear && !held_seen && !held_now;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin

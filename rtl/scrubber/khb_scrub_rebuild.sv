@@ -6,14 +6,17 @@ module khb_scrub_rebuild
     input logic enable,
     input logic [CROSSING_W-1:0] write_ptr,
     input logic [CROSSING_W-1:0] expiry_ptr,
+    input logic [RUN_INDEX_W:0] held_count,
+    input logic held_return,
     input logic quarantined,
     input logic sweeping,
     output logic rebuild
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     REBUILD_IDLE,
     REBUILD_WAIT,
+    REBUILD_HELD,
     REBUILD_START,
     REBUILD_SWEEP
   } rebuild_state_e;
@@ -21,10 +24,18 @@ module khb_scrub_rebuild
   rebuild_state_e state;
   logic [CROSSING_W-1:0] last_open;
   logic released;
+  logic [RUN_INDEX_W:0] held_left;
+  logic [RUN_INDEX_W:0] held_left_now;
+  logic [RUN_INDEX_W:0] held_at_release;
 
   // The noted crossing and all before it are released once it lies further from the expiry
   // pointer than the write pointer does.
   assign released = crossing_offset(last_open, expiry_ptr) > crossing_offset(write_ptr, expiry_ptr);
+
+  // Crossings held when the noted one counts as released may still have lists in the bank. They
+  // are returned in crossing order ahead of any later hold, so counting returns is enough.
+  assign held_at_release = held_count - (RUN_INDEX_W + 1)'(held_return);
+  assign held_left_now = held_left - (RUN_INDEX_W + 1)'(held_return);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -38,6 +49,11 @@ module khb_scrub_rebuild
         end
         REBUILD_WAIT: begin
           if (released) begin
+            state <= held_at_release == '0 ? REBUILD_START : REBUILD_HELD;
+          end
+        end
+        REBUILD_HELD: begin
+          if (held_left_now == '0) begin
             state <= REBUILD_START;
           end
         end
@@ -59,6 +75,16 @@ module khb_scrub_rebuild
   always_ff @(posedge clk) begin
     if (state == REBUILD_IDLE) begin
       last_open <= write_ptr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_left <= '0;
+    end else if (state == REBUILD_WAIT) begin
+      held_left <= held_at_release;
+    end else if (state == REBUILD_HELD) begin
+      held_left <= held_left_now;
     end
   end
 

@@ -104,6 +104,8 @@ module khb_scrubber
         .enable(ready),
         .write_ptr(time_bus.write_ptr),
         .expiry_ptr(time_bus.expiry_ptr),
+        .held_count(audit_bus.held_count),
+        .held_return(audit_bus.held_return),
         .quarantined(bank_quarantined[bank]),
         .sweeping(bank_sweeping[bank]),
         .rebuild(rebuild[bank])

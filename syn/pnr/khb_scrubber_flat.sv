@@ -62,6 +62,8 @@ module khb_scrubber_flat
     input logic audit_release_lost,
     input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] audit_release_list_count,
     input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] audit_splice_count,
+    input logic [RUN_INDEX_W:0] audit_held_count,
+    input logic audit_held_return,
     input logic audit_return_valid,
     input logic [RELEASE_GROUP_W-1:0] audit_return_group,
     input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] audit_return_amount,
@@ -132,6 +134,8 @@ module khb_scrubber_flat
   assign audit_bus.release_lost = audit_release_lost;
   assign audit_bus.release_list_count = audit_release_list_count;
   assign audit_bus.splice_count = audit_splice_count;
+  assign audit_bus.held_count = audit_held_count;
+  assign audit_bus.held_return = audit_held_return;
   assign audit_bus.return_valid = audit_return_valid;
   assign audit_bus.return_group = audit_return_group;
   assign audit_bus.return_amount = audit_return_amount;

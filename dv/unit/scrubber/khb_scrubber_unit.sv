@@ -61,6 +61,8 @@ module khb_scrubber_unit
     input logic release_lost,
     input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] release_list_count,
     input logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] splice_count,
+    input logic [RUN_INDEX_W:0] held_count,
+    input logic held_return,
     input logic return_valid,
     input logic [RELEASE_GROUP_W-1:0] return_group,
     input logic [RELEASE_GROUP-1:0][SLOT_COUNT_W-1:0] return_amount,
@@ -133,6 +135,8 @@ module khb_scrubber_unit
   assign audit_bus.release_lost = release_lost;
   assign audit_bus.release_list_count = release_list_count;
   assign audit_bus.splice_count = splice_count;
+  assign audit_bus.held_count = held_count;
+  assign audit_bus.held_return = held_return;
   assign audit_bus.return_valid = return_valid;
   assign audit_bus.return_group = return_group;
   assign audit_bus.return_amount = return_amount;

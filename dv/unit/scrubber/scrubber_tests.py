@@ -29,6 +29,7 @@ WIDE_LATENCY = 400
 COUNTS_SELECT = 1 << 1
 DROP_SELECT = 1
 NEUTRAL_FREE = DEPTH - 2
+FREE_W = 11
 AUDIT_INPUTS = (
     "usage",
     "shared",
@@ -41,6 +42,8 @@ AUDIT_INPUTS = (
     "release_lost",
     "release_list_count",
     "splice_count",
+    "held_count",
+    "held_return",
     "return_valid",
     "return_group",
     "return_amount",
@@ -71,6 +74,8 @@ class BankPort:
         self.expected_quarantine = None
         self.raise_quarantine = False
         self.noted = None
+        self.released_at = None
+        self.held_then = 0
         self.granted = (False, False)
 
     def offer(self):
@@ -80,6 +85,7 @@ class BankPort:
         if not self.quarantined:
             self.quarantined = True
             self.noted = (cycle, timebase.write, timebase.expiry)
+            self.released_at = None
 
 
 class IndexPort:
@@ -107,6 +113,13 @@ class ScrubberBench:
         self.ready = False
         self.ready_delay = 20
 
+        # crossings that release holds, and the cycles of their returns
+        self.held = 0
+        self.returning = False
+        self.return_cycles = []
+        self.reloads = []
+        self.free = [NEUTRAL_FREE] * BANKS
+
     async def start(self):
         # reset from time zero, because some bound checkers watch before the first reset
         self.dut.rst_n.value = 0
@@ -129,8 +142,11 @@ class ScrubberBench:
         for port_name in SCRUB_PORTS:
             for name in ("ready", "done", "corrected", "uncorrectable", "written"):
                 getattr(dut, f"scrub_{port_name}_{name}").value = 0
-        dut.free_count.value = sum(NEUTRAL_FREE << (11 * bank) for bank in range(BANKS))
+        self.free = [NEUTRAL_FREE] * BANKS
+        dut.free_count.value = sum(NEUTRAL_FREE << (FREE_W * bank) for bank in range(BANKS))
         self.timebase = Timebase(self.timebase.latency, self.timebase.steady)
+        self.held = 0
+        self.returning = False
         self.drive_timebase()
         for _ in range(cycles):
             await FallingEdge(dut.clk)
@@ -142,6 +158,32 @@ class ScrubberBench:
         self.index = IndexPort(self.rng)
         self.index.idle = index_idle
         self.ready_at = self.cycle + self.ready_delay
+
+    def drive_held(self):
+        """Drives the held count and a return pulse, which takes one off the count from the next cycle."""
+        dut = self.dut
+        dut.held_count.value = self.held
+        dut.free_count.value = sum(free << (FREE_W * bank) for bank, free in enumerate(self.free))
+        dut.held_return.value = int(self.returning)
+        if self.returning:
+            self.return_cycles.append(self.cycle)
+
+        # a noted crossing counts as released in this cycle, with the crossings held now still to return
+        for port in self.banks:
+            if port.noted and port.released_at is None:
+                _, noted, expiry_then = port.noted
+                if self.timebase.passed(noted, expiry_then):
+                    port.released_at = self.cycle
+                    port.held_then = self.held - int(self.returning)
+        if self.returning:
+            self.held -= 1
+            self.returning = False
+
+    async def return_held(self):
+        if not self.held:
+            raise ScrubError("return of a held crossing with none held")
+        self.returning = True
+        await self.step()
 
     def drive_timebase(self):
         dut = self.dut
@@ -164,6 +206,7 @@ class ScrubberBench:
         self.drive_timebase()
         self.ready = self.cycle >= self.ready_at
         dut.ready.value = int(self.ready)
+        self.drive_held()
 
         # bank results and state, per scrub port
         done, corrected, uncorrectable, written = ([0, 0] for _ in range(4))
@@ -231,6 +274,8 @@ class ScrubberBench:
         entries = [int(getattr(dut, f"scrub_{port_name}_entry").value) for port_name in SCRUB_PORTS]
         rebuild = self.signal("scrub_rebuild")
         quarantine = self.signal("scrub_quarantine")
+        if self.signal("reload_valid"):
+            self.reloads.append((self.cycle, self.signal("reload_column"), self.signal("reload_value")))
         if not self.ready and (rebuild or quarantine or self.signal("index_write_request")):
             raise ScrubError(f"cycle {self.cycle}: rebuild, quarantine or index write while ready is low")
 
@@ -302,6 +347,12 @@ class ScrubberBench:
         if not self.timebase.passed(noted_write, expiry_then):
             raise ScrubError(
                 f"{where} with expiry at {self.timebase.expiry}, before it passed crossing {noted_write}"
+            )
+        returned = sum(1 for cycle in self.return_cycles if port.released_at <= cycle < self.cycle)
+        if returned < port.held_then:
+            raise ScrubError(
+                f"{where}: {returned} of the {port.held_then} crossings held when crossing {noted_write} was "
+                "released have been returned"
             )
         port.rebuilds.append(self.cycle)
         port.sweep_left = SWEEP_CYCLES
@@ -636,3 +687,113 @@ async def unused_slot_at_boundary(dut):
     delay = port.quarantine_requests[0] - port.expected_quarantine
     if not 0 <= delay <= QUARANTINE_LIMIT:
         raise ScrubError(f"scrub_quarantine of bank 3 {delay} cycles after slot {late} was presented")
+
+
+USAGE_W = 13
+AUDIT_TAIL = 40
+AUDIT_COLUMN = 3
+AUDIT_USAGE = 5
+AUDIT_BANK = 1
+AUDIT_FREE = DEPTH - 24
+HOLD_CYCLES = 10
+LOST_SLOT = 100
+
+
+async def audit_pass(bench, passes):
+    await bench.run_until(lambda: bench.index.walker.passes >= passes, 4 * SLOTS, f"index pass {passes}")
+
+
+def check_audit_quiet(bench, where):
+    if bench.reloads or bench.banks[AUDIT_BANK].quarantine_requests:
+        raise ScrubError(
+            f"{where}: reloads {bench.reloads}, quarantine of bank {AUDIT_BANK} in cycles "
+            f"{bench.banks[AUDIT_BANK].quarantine_requests}"
+        )
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def untrusted_pass_with_hold(dut):
+    """Column 3 counts five records that no slot holds, as after a release with uncorrectable column counts.
+
+    The first pass reads those column counts uncorrectable and is not trusted for that. Then bank 1 misses 24
+    free entries. A pass with a crossing held from its first slot, and one with a hold and its return in the
+    middle, must reload no column and check no free count. The next pass without a hold must reload column 3
+    with zero and quarantine bank 1, which shows that the difference is seen.
+    """
+    bench = ScrubberBench(dut, 43, latency=WIDE_LATENCY, steady=True)
+    await bench.start()
+    bench.index.uncorrectable[LOST_SLOT] = COUNTS_SELECT
+    dut.usage.value = AUDIT_USAGE << (USAGE_W * AUDIT_COLUMN)
+    await audit_pass(bench, 1)
+    bench.held = 1
+    await bench.run(AUDIT_TAIL)
+    check_audit_quiet(bench, "pass that read uncorrectable column counts")
+
+    # held from the read of slot 0, returned before the compares
+    bench.free[AUDIT_BANK] = AUDIT_FREE
+    await audit_pass(bench, 2)
+    await bench.return_held()
+    await bench.run(AUDIT_TAIL)
+    check_audit_quiet(bench, "pass with a crossing held from its start")
+
+    # a hold and its return while the walker is halfway
+    await bench.run_until(lambda: bench.index.walker.next >= SLOTS // 2, 4 * SLOTS, "half of the third pass")
+    bench.held = 1
+    await bench.run(HOLD_CYCLES)
+    await bench.return_held()
+    await audit_pass(bench, 3)
+    await bench.run(AUDIT_TAIL)
+    check_audit_quiet(bench, "pass with a hold in its middle")
+
+    # without a hold the same state is repaired
+    await audit_pass(bench, 4)
+    await bench.run(AUDIT_TAIL)
+    if [(column, value) for _, column, value in bench.reloads] != [(AUDIT_COLUMN, 0)]:
+        raise ScrubError(f"reloads {bench.reloads} in the pass without a hold")
+    quarantined = [port.bank for port in bench.banks if port.quarantine_requests]
+    if quarantined != [AUDIT_BANK]:
+        raise ScrubError(f"banks {quarantined} quarantined by the pass without a hold")
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def rebuild_waits_for_held_return(dut):
+    """Banks 1 and 3 wait while two crossings held when their noted crossing was released are out.
+
+    A crossing held after that cycle must not delay them, and they are rebuilt once the second return starts.
+    """
+    bench = ScrubberBench(dut, 44)
+    await bench.start()
+    await bench.run(300)
+    bench.timebase.hold_expiry = True
+    waiting = [bench.banks[1], bench.banks[3]]
+    for port in waiting:
+        port.raise_quarantine = True
+    await bench.step()
+    await bench.run(3 * PHASES)
+
+    bench.held = 2
+    await bench.run(200)
+    bench.timebase.hold_expiry = False
+    await bench.run_until(
+        lambda: all(port.released_at is not None for port in waiting), 64 * 8 * 2, "release of the noted crossing"
+    )
+    if [port.held_then for port in waiting] != [2, 2]:
+        raise ScrubError(f"crossings held at the release {[port.held_then for port in waiting]}")
+    bench.held += 1
+    await bench.run(400)
+    await bench.return_held()
+    await bench.run(100)
+    if any(port.rebuilds for port in waiting):
+        raise ScrubError(f"rebuilt in cycles {[port.rebuilds for port in waiting]} with a held crossing out")
+
+    returned_at = bench.cycle + 1
+    await bench.return_held()
+    await bench.run_until(lambda: all(port.rebuilds for port in waiting), REBUILD_LIMIT, "rebuild of banks 1 and 3")
+    delays = [port.rebuilds[0] - returned_at for port in waiting]
+    if max(delays) > QUARANTINE_LIMIT:
+        raise ScrubError(f"rebuilds {delays} cycles after the last return")
+    await bench.run(SWEEP_CYCLES + 100)
+    for port in bench.banks:
+        expected = 1 if port in waiting else 0
+        if len(port.rebuilds) != expected or port.quarantined:
+            raise ScrubError(f"bank {port.bank} rebuilds {port.rebuilds}, quarantined {port.quarantined}")

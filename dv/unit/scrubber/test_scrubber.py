@@ -16,6 +16,8 @@ TESTS = [
     "reset_during_wait",
     "unused_slot_zeroed",
     "unused_slot_at_boundary",
+    "untrusted_pass_with_hold",
+    "rebuild_waits_for_held_return",
 ]
 
 
