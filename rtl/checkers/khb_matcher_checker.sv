@@ -21,8 +21,18 @@ module khb_matcher_checker
     input logic [RUN_POINTER_W-1:0] run_tail,
     input logic [RUN_POINTER_W-1:0] copy_run,
     input logic [RUN_POINTER_W-1:0] fetch_run,
-    input logic copy_pending,
-    input logic [CROSSING_W-1:0] copy_crossing,
+    input logic [CROSSING_W-1:0] expiry_ptr,
+    input logic [RUN_POINTER_W-1:0] gate_run,
+    input logic gate_pending,
+    input logic [CROSSING_W-1:0] gate_crossing,
+    input logic [RUN_POINTER_W-1:0] held_count,
+    input logic release_ready,
+    input logic release_hold,
+    input logic hold_taken,
+    input logic run_done,
+    input logic finish_held,
+    input logic held_valid,
+    input logic held_ready,
     input logic [BUFFER_POINTER_W-1:0] buffer_head,
     input logic [BUFFER_POINTER_W-1:0] buffer_tail,
     input logic buffer_write,
@@ -187,10 +197,55 @@ module khb_matcher_checker
       buffer_used <= BUFFER_POINTER_W'(EVENT_BUFFER_DEPTH) &&
       !(buffer_write && buffer_used == BUFFER_POINTER_W'(EVENT_BUFFER_DEPTH)));
 
-  // A copy ends at the slot deadline, a few cycles before the write pointer moves again.
-  copy_ends_before_slot_reuse :
+  // holds and held returns
+  localparam int GHOST_W = 16;
+
+  logic [GHOST_W-1:0] holds_taken;
+  logic [GHOST_W-1:0] returns_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holds_taken   <= '0;
+      returns_taken <= '0;
+    end else begin
+      if (hold_taken) begin
+        holds_taken <= holds_taken + 1'b1;
+      end
+      if (held_valid && held_ready) begin
+        returns_taken <= returns_taken + 1'b1;
+      end
+    end
+  end
+
+  // A run that is neither held nor complete is held before the write pointer reaches its slot.
+  unheld_copy_before_slot_reuse :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      copy_pending |-> CROSSING_W'(write_ptr - copy_crossing) < CROSSING_W'(SLOT_DEADLINE + 2));
+      gate_pending |-> CROSSING_W'(write_ptr - gate_crossing) < CROSSING_W'(SLOT_DEADLINE + 2));
+
+  gate_outputs_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !(release_ready && release_hold));
+
+  hold_only_when_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_taken |-> release_hold);
+
+  hold_of_fetched_incomplete_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      hold_taken |-> gate_crossing == expiry_ptr &&
+      RUN_POINTER_W'(gate_run - copy_run) < RUN_POINTER_W'(fetch_run - copy_run));
+
+  held_runs_before_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      gate_run == copy_run + held_count &&
+      RUN_POINTER_W'(gate_run - copy_run) <= RUN_POINTER_W'(fetch_run - copy_run));
+
+  held_run_returned_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      GHOST_W'(holds_taken - returns_taken) == GHOST_W'(held_count) + GHOST_W'(held_valid));
+
+  held_return_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      run_done && finish_held |-> !held_valid && (held_count != '0 || gate_run == copy_run));
 
   // reader ports
   one_bank_read_per_cycle :

@@ -3,15 +3,18 @@ module khb_reader_copy_checker
 #(
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W,
-    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2
+    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [CROSSING_W-1:0] write_ptr,
+    input logic fetch_known,
+    input logic [CROSSING_W-1:0] fetch_slot,
+    input logic fetch_granted,
     input logic slot_load,
     input list_t [NUM_BANKS-1:0] slot_list,
     input column_counts_t slot_counts,
     input logic slot_counts_uncorrectable,
-    input logic slot_lost,
     input logic issue_parity,
     input logic run_done,
     input logic drain_parity,
@@ -29,7 +32,19 @@ module khb_reader_copy_checker
     input logic [EVENT_DATA_W-1:0] buffer_write_word,
     input logic [BUFFER_POINTER_W-1:0] buffer_head,
     input logic [BUFFER_POINTER_W-1:0] run_start,
-    input logic [RUN_DATA_W-1:0] run_write_word
+    input logic [RUN_DATA_W-1:0] run_write_word,
+    input logic finish_held,
+    input logic held_valid,
+    input logic held_ready,
+    input list_t [NUM_BANKS-1:0] held_list,
+    input logic [NUM_BANKS-1:0] held_list_bad,
+    input column_counts_t held_counts,
+    input logic held_counts_bad,
+    input list_t [NUM_BANKS-1:0] drain_lists,
+    input logic store_read,
+    input logic [RUN_INDEX_W-1:0] store_read_index,
+    input logic store_write,
+    input logic [RUN_INDEX_W-1:0] store_write_index
 );
 
   localparam int RUN_SLOTS = 2;
@@ -56,7 +71,6 @@ module khb_reader_copy_checker
   logic [RUN_SLOTS-1:0][NUM_COLUMNS-1:0][COPY_COUNT_W-1:0] written;
   logic [RUN_SLOTS-1:0][NUM_COLUMNS-1:0] capped;
   logic [RUN_SLOTS-1:0] counts_bad;
-  logic [RUN_SLOTS-1:0] lost;
   logic [RUN_SLOTS-1:0][EVENT_COUNT_W-1:0] writes;
   logic [RUN_SLOTS-1:0][BUFFER_POINTER_W-1:0] first_place;
   logic load_parity;
@@ -83,8 +97,7 @@ module khb_reader_copy_checker
       counts[load_parity] <= slot_counts;
       written[load_parity] <= '0;
       capped[load_parity] <= '0;
-      counts_bad[load_parity] <= !slot_lost && slot_counts_uncorrectable;
-      lost[load_parity] <= slot_lost;
+      counts_bad[load_parity] <= slot_counts_uncorrectable;
       writes[load_parity] <= '0;
     end
 
@@ -117,11 +130,10 @@ module khb_reader_copy_checker
   logic [EVENT_COUNT_W-1:0] run_length;
   logic [NUM_COLUMNS-1:0] run_truncated;
   logic run_error;
-  logic run_lost;
   logic [NUM_COLUMNS-1:0] uncopied;
   logic unused_descriptor;
 
-  assign {run_length, run_truncated, run_error, run_lost} = run_write_word;
+  assign {run_length, run_truncated, run_error} = run_write_word;
   assign unused_descriptor = run_error;
 
   always_comb begin
@@ -165,19 +177,47 @@ module khb_reader_copy_checker
 
   run_flags_uncopied_columns :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      run_done |-> (lost[drain_parity] ? run_lost && run_truncated == '1 :
-      (uncopied & ~run_truncated) == '0));
+      run_done |-> (uncopied & ~run_truncated) == '0);
+
+  // slot reads
+  slot_read_before_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fetch_granted |-> CROSSING_W'(write_ptr - fetch_slot) < CROSSING_W'(SLOT_DEADLINE));
+
+  next_slot_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fetch_known |-> CROSSING_W'(write_ptr - fetch_slot) < CROSSING_W'(SLOT_DEADLINE));
+
+  store_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      store_read && store_write |-> store_read_index != store_write_index);
+
+  // held return
+  held_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_valid && !held_ready |=> held_valid && $stable(
+      {held_list, held_list_bad, held_counts, held_counts_bad}
+  ));
+
+  held_return_carries_lists :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      run_done && finish_held |=> held_valid && held_list == $past(
+      drain_lists
+  ));
 
 endmodule
 
 bind khb_crossing_reader khb_reader_copy_checker u_copy_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .write_ptr(write_ptr),
+    .fetch_known(fetch_known),
+    .fetch_slot(fetch_slot),
+    .fetch_granted(fetch_granted),
     .slot_load(slot_load),
     .slot_list(slot_data.list),
     .slot_counts(slot_data.column_count),
     .slot_counts_uncorrectable(slot_uncorrectable.column_count),
-    .slot_lost(slot_lost),
     .issue_parity(issue_parity),
     .run_done(run_done),
     .drain_parity(drain_parity),
@@ -195,5 +235,17 @@ bind khb_crossing_reader khb_reader_copy_checker u_copy_checker (
     .buffer_write_word(buffer_write_codeword[EVENT_DATA_W-1:0]),
     .buffer_head(buffer_head),
     .run_start(run_start),
-    .run_write_word(run_write_codeword[RUN_DATA_W-1:0])
+    .run_write_word(run_write_codeword[RUN_DATA_W-1:0]),
+    .finish_held(finish_held),
+    .held_valid(held_valid),
+    .held_ready(held_ready),
+    .held_list(held_list),
+    .held_list_bad(held_list_bad),
+    .held_counts(held_counts),
+    .held_counts_bad(held_counts_bad),
+    .drain_lists(drain_info.lists),
+    .store_read(store_read),
+    .store_read_index(stage_index),
+    .store_write(slot_arrives),
+    .store_write_index(request_index)
 );

@@ -36,7 +36,6 @@ package khb_pkg;
   localparam int EVENT_INDEX_W = $clog2(EVENT_BUFFER_DEPTH);
   localparam int NUM_RUNS = 128;
   localparam int RUN_INDEX_W = $clog2(NUM_RUNS);
-  localparam int SLOT_QUEUE_DEPTH = 4;
 
   // crossing timing
   localparam int PHASES = 8;

@@ -5,7 +5,7 @@ module khb_crossing_reader
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W,
     localparam int EVENT_CODE_W = EVENT_DATA_W + secded_check_width(EVENT_DATA_W),
-    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2,
+    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1,
     localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W)
 ) (
     input logic clk,
@@ -20,6 +20,9 @@ module khb_crossing_reader
     output logic [RUN_POINTER_W-1:0] fetch_run,
     input logic [CROSSING_W-1:0] fetch_crossing,
     input logic [WINDOW_W-1:0] fetch_window_less_one,
+    output logic [RUN_INDEX_W-1:0] stage_index,
+    input logic [CROSSING_W-1:0] stage_crossing,
+    input logic [WINDOW_W-1:0] stage_window_less_one,
     output logic run_done,
     output logic [BUFFER_POINTER_W-1:0] run_start,
     output logic [BUFFER_POINTER_W-1:0] next_run_start,
@@ -52,13 +55,29 @@ module khb_crossing_reader
     output logic [RUN_INDEX_W-1:0] run_write_address,
     output logic [RUN_CODE_W-1:0] run_write_codeword,
 
+    // return of a held crossing
+    input logic finish_held,
+    output logic held_valid,
+    input logic held_ready,
+    output list_t [NUM_BANKS-1:0] held_list,
+    output logic [NUM_BANKS-1:0] held_list_bad,
+    output column_counts_t held_counts,
+    output logic held_counts_bad,
+
     output logic run_cap_drop,
-    output logic crossing_lost
+    output logic store_corrected,
+    output logic store_uncorrectable
 );
 
   localparam int COPY_COUNT_W = SLOT_COUNT_W + 1;
   localparam int CAP_W = EVENT_COUNT_W;
-  localparam int SLOT_QUEUE_COUNT_W = $clog2(SLOT_QUEUE_DEPTH + 1);
+  localparam int LIST_DATA_W = LIST_W + 1;
+  localparam int LIST_CODE_W = LIST_DATA_W + secded_check_width(LIST_DATA_W);
+  localparam int COUNT_DATA_W = $bits(column_counts_t) + 1;
+  localparam int COUNT_CODE_W = COUNT_DATA_W + secded_check_width(COUNT_DATA_W);
+  localparam int DROP_DATA_W = NUM_COLUMNS + 1;
+  localparam int DROP_CODE_W = DROP_DATA_W + secded_check_width(DROP_DATA_W);
+  localparam int STORE_W = DROP_CODE_W + COUNT_CODE_W + NUM_BANKS * LIST_CODE_W;
 
   typedef struct packed {
     logic valid;
@@ -68,28 +87,13 @@ module khb_crossing_reader
   } read_tag_t;
 
   typedef struct packed {
-    logic [CROSSING_W-1:0] crossing;
-    logic [WINDOW_W-1:0] window_less_one;
-    logic lost;
-    slot_select_t uncorrectable;
-    slot_t data;
-  } slot_entry_t;
-
-  typedef struct packed {
+    list_t [NUM_BANKS-1:0] lists;
+    logic [NUM_BANKS-1:0] list_bad;
     column_counts_t counts;
     logic counts_bad;
     logic [NUM_COLUMNS-1:0] drop_mask;
     logic drop_bad;
-    logic list_bad;
-    logic lost;
-    logic stopped;
   } run_info_t;
-
-  // a copy ends when the write pointer comes within four crossings of its slot
-  function automatic logic past_deadline(input logic [CROSSING_W-1:0] write,
-                                         input logic [CROSSING_W-1:0] candidate);
-    return write - candidate >= CROSSING_W'(SLOT_DEADLINE);
-  endfunction
 
   // slot fetch
   logic fetch_waiting;
@@ -98,26 +102,10 @@ module khb_crossing_reader
   logic [WINDOW_W-1:0] fetch_window;
   logic [CROSSING_W-1:0] fetch_offset;
   logic [CROSSING_W-1:0] closed_offset;
-  logic fetch_open;
-  logic fetch_lost;
   logic fetch_granted;
   logic [CROSSING_W-1:0] request_crossing;
   logic [WINDOW_W-1:0] request_window;
-
-  // slots read ahead of the copy
-  logic queue_push;
-  slot_entry_t queue_entry;
-  slot_entry_t queue_head;
-  logic queue_empty;
-  logic queue_full;
-  logic [SLOT_QUEUE_COUNT_W-1:0] unused_queue_count;
-  logic slot_valid;
-  logic slot_load;
-  logic [CROSSING_W-1:0] slot_crossing;
-  logic [WINDOW_W-1:0] slot_window_less_one;
-  logic slot_lost;
-  slot_t slot_data;
-  slot_select_t slot_uncorrectable;
+  logic slot_arrives;
 
   // The run table lookup is registered to keep its 128-way mux out of the index grant path.
   // A run becomes known one cycle after it was created or the previous one was fetched.
@@ -125,7 +113,7 @@ module khb_crossing_reader
     if (!rst_n) begin
       fetch_known <= 1'b0;
     end else begin
-      fetch_known <= fetch_run != run_head && !fetch_granted && !fetch_lost;
+      fetch_known <= fetch_run != run_head && !fetch_granted;
     end
   end
 
@@ -134,22 +122,19 @@ module khb_crossing_reader
     fetch_window <= fetch_window_less_one;
   end
 
-  // The queue has room for the read in flight, because a read is requested only with room and
-  // only one is outstanding.
-  assign fetch_open = fetch_known && !fetch_waiting && !queue_full;
-  assign fetch_lost = fetch_open && past_deadline(write_ptr, fetch_slot);
   assign fetch_offset = crossing_offset(fetch_slot, expiry_ptr);
   assign closed_offset = crossing_offset(closed_limit, expiry_ptr);
-  assign index_read_request = fetch_open && !fetch_lost && fetch_offset <= closed_offset;
+  assign index_read_request = fetch_known && !fetch_waiting && fetch_offset <= closed_offset;
   assign index_read_slot = fetch_slot;
   assign fetch_granted = index_read_request && index_read_grant;
+  assign slot_arrives = fetch_waiting && index_read_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_run <= '0;
       fetch_waiting <= 1'b0;
     end else begin
-      if (fetch_granted || fetch_lost) begin
+      if (fetch_granted) begin
         fetch_run <= fetch_run + 1'b1;
       end
       if (fetch_granted) begin
@@ -167,37 +152,157 @@ module khb_crossing_reader
     end
   end
 
-  // a lost crossing takes its place in the queue without a read
-  assign queue_push = fetch_lost || (fetch_waiting && index_read_valid);
-  assign queue_entry = '{
-          crossing: fetch_waiting ? request_crossing : fetch_slot,
-          window_less_one: fetch_waiting ? request_window : fetch_window,
-          lost: !fetch_waiting,
-          uncorrectable: index_read_uncorrectable,
-          data: index_read_data
-      };
+  // slot store, one kept word per run
+  logic [NUM_BANKS-1:0][LIST_CODE_W-1:0] list_code;
+  logic [COUNT_CODE_W-1:0] count_code;
+  logic [DROP_CODE_W-1:0] drop_code;
+  logic [STORE_W-1:0] store_write_word;
+  logic [STORE_W-1:0] store_read_word;
+  logic [RUN_INDEX_W-1:0] request_index;
 
-  khb_fifo #(
-      .WIDTH($bits(slot_entry_t)),
-      .DEPTH(SLOT_QUEUE_DEPTH)
-  ) u_slot_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(queue_push),
-      .push_data(queue_entry),
-      .pop(slot_load),
-      .pop_data(queue_head),
-      .empty(queue_empty),
-      .full(queue_full),
-      .count(unused_queue_count)
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list_encode
+    khb_secded_encode #(
+        .DATA_W(LIST_DATA_W)
+    ) u_encode (
+        .data({index_read_uncorrectable.list[bank], index_read_data.list[bank]}),
+        .codeword(list_code[bank])
+    );
+  end
+
+  khb_secded_encode #(
+      .DATA_W(COUNT_DATA_W)
+  ) u_count_encode (
+      .data({index_read_uncorrectable.column_count, index_read_data.column_count}),
+      .codeword(count_code)
   );
 
-  assign slot_valid = !queue_empty;
-  assign slot_crossing = queue_head.crossing;
-  assign slot_window_less_one = queue_head.window_less_one;
-  assign slot_lost = queue_head.lost;
-  assign slot_data = queue_head.data;
-  assign slot_uncorrectable = queue_head.uncorrectable;
+  khb_secded_encode #(
+      .DATA_W(DROP_DATA_W)
+  ) u_drop_encode (
+      .data({index_read_uncorrectable.drop_mask, index_read_data.drop_mask}),
+      .codeword(drop_code)
+  );
+
+  assign store_write_word = {drop_code, count_code, list_code};
+  assign request_index = RUN_INDEX_W'(fetch_run - 1'b1);
+
+  // Runs in [stage_run, fetch_run) wait in the store, apart from the one whose read is in
+  // flight. A word is read only once it has been written, so the two ports never meet.
+  logic [RUN_POINTER_W-1:0] stage_run;
+  logic stored;
+  logic store_read;
+  logic store_pending;
+  logic slot_valid;
+  logic slot_load;
+  logic stage_free;
+  logic bypass;
+  logic [CROSSING_W-1:0] store_crossing;
+  logic [WINDOW_W-1:0] store_window;
+
+  assign stored = RUN_POINTER_W'(fetch_run - stage_run) > RUN_POINTER_W'(fetch_waiting);
+  assign stage_free = !slot_valid || slot_load;
+  assign store_read = stored && !store_pending && stage_free;
+  assign bypass = slot_arrives && !store_pending && stage_free &&
+      stage_run == RUN_POINTER_W'(fetch_run - 1'b1);
+  assign stage_index = stage_run[RUN_INDEX_W-1:0];
+
+  khb_ram_1r1w #(
+      .DEPTH(NUM_RUNS),
+      .WIDTH(STORE_W)
+  ) u_slot_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_enable(store_read),
+      .read_address(stage_index),
+      .read_data(store_read_word),
+      .write_enable(slot_arrives),
+      .write_address(request_index),
+      .write_data(store_write_word)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_run <= '0;
+      store_pending <= 1'b0;
+    end else begin
+      if (store_read || bypass) begin
+        stage_run <= stage_run + 1'b1;
+      end
+      store_pending <= store_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_read) begin
+      store_crossing <= stage_crossing;
+      store_window   <= stage_window_less_one;
+    end
+  end
+
+  // kept word decode
+  slot_t kept_data;
+  slot_select_t kept_flag;
+  slot_select_t kept_corrected;
+  slot_select_t kept_uncorrectable;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list_decode
+    khb_secded_decode #(
+        .DATA_W(LIST_DATA_W)
+    ) u_decode (
+        .codeword(store_read_word[bank*LIST_CODE_W+:LIST_CODE_W]),
+        .data({kept_flag.list[bank], kept_data.list[bank]}),
+        .corrected(kept_corrected.list[bank]),
+        .uncorrectable(kept_uncorrectable.list[bank])
+    );
+  end
+
+  khb_secded_decode #(
+      .DATA_W(COUNT_DATA_W)
+  ) u_count_decode (
+      .codeword(store_read_word[NUM_BANKS*LIST_CODE_W+:COUNT_CODE_W]),
+      .data({kept_flag.column_count, kept_data.column_count}),
+      .corrected(kept_corrected.column_count),
+      .uncorrectable(kept_uncorrectable.column_count)
+  );
+
+  khb_secded_decode #(
+      .DATA_W(DROP_DATA_W)
+  ) u_drop_decode (
+      .codeword(store_read_word[STORE_W-1-:DROP_CODE_W]),
+      .data({kept_flag.drop_mask, kept_data.drop_mask}),
+      .corrected(kept_corrected.drop_mask),
+      .uncorrectable(kept_uncorrectable.drop_mask)
+  );
+
+  // staged slot of the next run to walk
+  logic [CROSSING_W-1:0] slot_crossing;
+  logic [WINDOW_W-1:0] slot_window_less_one;
+  slot_t slot_data;
+  slot_select_t slot_uncorrectable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+    end else if (store_pending || bypass) begin
+      slot_valid <= 1'b1;
+    end else if (slot_load) begin
+      slot_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_pending) begin
+      slot_crossing <= store_crossing;
+      slot_window_less_one <= store_window;
+      slot_data <= kept_data;
+      slot_uncorrectable <= kept_flag | kept_uncorrectable;
+    end else if (bypass) begin
+      slot_crossing <= request_crossing;
+      slot_window_less_one <= request_window;
+      slot_data <= index_read_data;
+      slot_uncorrectable <= index_read_uncorrectable;
+    end
+  end
 
   // walk state of the issuing run
   logic issue_valid;
@@ -209,7 +314,6 @@ module khb_crossing_reader
   logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] issue_remaining;
   run_info_t issue_info;
   logic issue_idle;
-  logic issue_deadline;
   logic issue_retire;
   logic [NUM_BANKS-1:0] bank_inflight;
 
@@ -223,11 +327,13 @@ module khb_crossing_reader
   read_tag_t pipe1;
   read_tag_t pipe2;
 
+  // A held run can end only once the previous held return has been taken, so every run waits
+  // while one is offered.
   assign issue_idle = issue_remaining == '0;
-  assign issue_deadline = issue_valid && past_deadline(write_ptr, issue_crossing);
   assign issue_retire = issue_valid && issue_idle && (!drain_valid || drain_finish);
   assign slot_load = slot_valid && (!issue_valid || issue_retire);
-  assign drain_finish = drain_valid && !(pipe1.valid && pipe1.parity == drain_parity) &&
+  assign drain_finish = drain_valid && !held_valid &&
+      !(pipe1.valid && pipe1.parity == drain_parity) &&
       !(pipe2.valid && pipe2.parity == drain_parity);
 
   // issue one bank read per cycle
@@ -244,7 +350,7 @@ module khb_crossing_reader
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      eligible[bank] = issue_valid && !issue_deadline && issue_remaining[bank] != '0 &&
+      eligible[bank] = issue_valid && issue_remaining[bank] != '0 &&
           (!bank_inflight[bank] || link_back[bank]) && bank_read_ready[bank];
     end
   end
@@ -319,13 +425,12 @@ module khb_crossing_reader
   run_info_t slot_info;
 
   assign slot_info = '{
+          lists: slot_data.list,
+          list_bad: slot_uncorrectable.list,
           counts: slot_data.column_count,
-          counts_bad: !slot_lost && slot_uncorrectable.column_count,
+          counts_bad: slot_uncorrectable.column_count,
           drop_mask: slot_data.drop_mask,
-          drop_bad: !slot_lost && slot_uncorrectable.drop_mask,
-          list_bad: !slot_lost && (|slot_uncorrectable.list),
-          lost: slot_lost,
-          stopped: 1'b0
+          drop_bad: slot_uncorrectable.drop_mask
       };
 
   always_ff @(posedge clk) begin
@@ -358,9 +463,6 @@ module khb_crossing_reader
       if (issue && keep) begin
         issue_count <= issue_count + 1'b1;
       end
-      if (issue_deadline) begin
-        issue_remaining <= '0;
-      end
 
       // runs move on
       if (issue_retire) begin
@@ -374,8 +476,7 @@ module khb_crossing_reader
         issue_parity <= !issue_parity;
         issue_count  <= '0;
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          issue_remaining[bank] <= (slot_lost || slot_uncorrectable.list[bank]) ? '0 :
-              slot_data.list[bank].count;
+          issue_remaining[bank] <= slot_uncorrectable.list[bank] ? '0 : slot_data.list[bank].count;
         end
       end else if (issue_retire) begin
         issue_valid <= 1'b0;
@@ -395,8 +496,6 @@ module khb_crossing_reader
       issue_crossing <= slot_crossing;
       issue_cap <= slot_cap;
       issue_info <= slot_info;
-    end else if (issue_deadline && !issue_idle) begin
-      issue_info.stopped <= 1'b1;
     end
     if (issue_retire) begin
       drain_info <= issue_info;
@@ -478,26 +577,22 @@ module khb_crossing_reader
     end
   end
 
-  assign incomplete = drain_info.list_bad || walk_broken || drain_info.stopped;
-  assign run_error = copy_error || drain_info.list_bad || drain_info.counts_bad ||
+  assign incomplete = (|drain_info.list_bad) || walk_broken;
+  assign run_error = copy_error || (|drain_info.list_bad) || drain_info.counts_bad ||
       drain_info.drop_bad;
 
   // Without trusted column counts the uncopied columns are unknown, so every column is
   // flagged once a walk was cut short.
   always_comb begin
-    if (drain_info.lost) begin
-      truncated = '1;
+    truncated = drain_info.drop_bad ? '1 : drain_info.drop_mask;
+    if (drain_info.counts_bad) begin
+      truncated |= incomplete ? '1 : capped_mask;
     end else begin
-      truncated = drain_info.drop_bad ? '1 : drain_info.drop_mask;
-      if (drain_info.counts_bad) begin
-        truncated |= incomplete ? '1 : capped_mask;
-      end else begin
-        truncated |= short_mask;
-      end
+      truncated |= short_mask;
     end
   end
 
-  assign run_data = {copied_length, truncated, run_error, drain_info.lost};
+  assign run_data = {copied_length, truncated, run_error};
 
   khb_secded_encode #(
       .DATA_W(RUN_DATA_W)
@@ -519,20 +614,41 @@ module khb_crossing_reader
     end
   end
 
+  // held return
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (drain_finish && finish_held) begin
+      held_valid <= 1'b1;
+    end else if (held_ready) begin
+      held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_finish && finish_held) begin
+      held_list <= drain_info.lists;
+      held_list_bad <= drain_info.list_bad;
+      held_counts <= drain_info.counts;
+      held_counts_bad <= drain_info.counts_bad;
+    end
+  end
+
   // pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_reader_quarantine <= '0;
       run_cap_drop <= 1'b0;
-      crossing_lost <= 1'b0;
+      store_corrected <= 1'b0;
+      store_uncorrectable <= 1'b0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        bank_reader_quarantine[bank] <= (slot_load && !slot_lost &&
-            slot_uncorrectable.list[bank]) || (pipe2.valid && pipe2.bank == BANK_W'(bank) &&
-            response_link_error);
+        bank_reader_quarantine[bank] <= (slot_load && slot_uncorrectable.list[bank]) ||
+            (pipe2.valid && pipe2.bank == BANK_W'(bank) && response_link_error);
       end
-      run_cap_drop  <= response_capped;
-      crossing_lost <= drain_finish && drain_info.lost;
+      run_cap_drop <= response_capped;
+      store_corrected <= store_pending && (|kept_corrected) && !(|kept_uncorrectable);
+      store_uncorrectable <= store_pending && (|kept_uncorrectable);
     end
   end
 

@@ -5,7 +5,7 @@ module khb_event_builder
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W,
     localparam int EVENT_CODE_W = EVENT_DATA_W + secded_check_width(EVENT_DATA_W),
-    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2,
+    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1,
     localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W)
 ) (
     input logic clk,
@@ -127,7 +127,6 @@ module khb_event_builder
   logic [EVENT_COUNT_W-1:0] lookup_count;
   logic [NUM_COLUMNS-1:0] lookup_truncated;
   logic lookup_error;
-  logic lookup_lost;
 
   always_comb begin
     if (state == STATE_SUMMARY) begin
@@ -154,7 +153,6 @@ module khb_event_builder
   logic [EVENT_COUNT_W-1:0] word_length;
   logic [NUM_COLUMNS-1:0] word_truncated;
   logic word_error;
-  logic word_lost;
 
   khb_secded_decode #(
       .DATA_W(RUN_DATA_W)
@@ -168,7 +166,7 @@ module khb_event_builder
   // A descriptor that cannot be decoded gives no records and flags every column, because
   // its length and mask cannot be trusted.
   always_comb begin
-    {word_length, word_truncated, word_error, word_lost} = run_word;
+    {word_length, word_truncated, word_error} = run_word;
     if (run_word_uncorrectable) begin
       word_length = '0;
       word_truncated = '1;
@@ -188,7 +186,6 @@ module khb_event_builder
     summary_word.tag = event_tag;
     summary_word.uncorrectable = event_uncorrectable || lookup_error;
     summary_word.trigger_lost = lost_pending || trigger_loss;
-    summary_word.crossing_lost = lookup_lost;
     summary_word.record_count = lookup_count;
     summary_word.truncated = lookup_truncated;
   end
@@ -220,13 +217,11 @@ module khb_event_builder
       lookup_count <= '0;
       lookup_truncated <= '0;
       lookup_error <= 1'b0;
-      lookup_lost <= 1'b0;
     end else if (lookup_pending) begin
       lookup_length[lookup_slot] <= word_length;
       lookup_count <= lookup_count + word_length;
       lookup_truncated <= lookup_truncated | word_truncated;
       lookup_error <= lookup_error || word_error;
-      lookup_lost <= lookup_lost || word_lost;
     end
   end
 

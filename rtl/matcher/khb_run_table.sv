@@ -25,11 +25,15 @@ module khb_run_table
     input logic [RUN_INDEX_W-1:0] fetch_index,
     output logic [CROSSING_W-1:0] fetch_crossing,
     output logic [WINDOW_W-1:0] fetch_window_less_one,
+    input logic [RUN_INDEX_W-1:0] stage_index,
+    output logic [CROSSING_W-1:0] stage_crossing,
+    output logic [WINDOW_W-1:0] stage_window_less_one,
     input logic run_done,
     input logic [BUFFER_POINTER_W-1:0] run_start,
     input logic [BUFFER_POINTER_W-1:0] next_run_start,
     output logic [RUN_POINTER_W-1:0] copy_run,
-    output logic [CROSSING_W-1:0] copy_crossing,
+    input logic [RUN_INDEX_W-1:0] gate_index,
+    output logic [CROSSING_W-1:0] gate_crossing,
     output logic [BUFFER_POINTER_W-1:0] buffer_tail,
 
     // event builder
@@ -47,7 +51,6 @@ module khb_run_table
 
   localparam logic [CROSSING_W-1:0] STALE_MIN = CROSSING_W'(8);
   localparam logic [CROSSING_W-1:0] STALE_MAX = CROSSING_W'(NUM_SLOTS / 2);
-  localparam logic [CROSSING_W-1:0] BEHIND_MAX = CROSSING_W'(NUM_SLOTS - 8);
 
   logic [CROSSING_W-1:0] run_crossing[NUM_RUNS];
   logic [WINDOW_W-1:0] run_window_less_one[NUM_RUNS];
@@ -101,6 +104,7 @@ module khb_run_table
   logic [CROSSING_W-1:0] tail_crossing;
   logic [CROSSING_W-1:0] tail_age;
   logic tail_complete;
+  logic tail_recent;
   logic tail_held;
   logic run_free;
 
@@ -108,13 +112,15 @@ module khb_run_table
   assign tail_crossing = run_crossing[tail_index];
   assign tail_age = closed_limit - tail_crossing;
   assign tail_complete = run_tail != copy_run;
-  assign tail_held = (hold_valid[0] && hold_crossing[0] == tail_crossing) ||
-      (hold_valid[1] && hold_crossing[1] == tail_crossing);
+  assign tail_recent = RUN_POINTER_W'(run_head - run_tail) <= RUN_POINTER_W'(WINDOW_MAX);
+  assign tail_held = tail_recent && ((hold_valid[0] && hold_crossing[0] == tail_crossing) ||
+      (hold_valid[1] && hold_crossing[1] == tail_crossing));
 
-  // Behind the settled trigger pointer means an age of 1 and more. A run never lies more
-  // than a few crossings ahead of it, so large ages are taken as ahead.
-  assign run_free = tail_complete && run_use[tail_index] == '0 && tail_age != '0 &&
-      tail_age < BEHIND_MAX && !tail_held;
+  // A new trigger can share only the newest WINDOW_MAX runs, and only while the settled trigger
+  // pointer has not passed their crossing. Any older complete run is free once it is unused,
+  // because its age can have wrapped during a long hold.
+  assign run_free = tail_complete && run_use[tail_index] == '0 && !tail_held &&
+      (!tail_recent || tail_age != '0);
 
   // per-run state
   always_ff @(posedge clk) begin
@@ -198,7 +204,9 @@ module khb_run_table
   // lookups
   assign fetch_crossing = run_crossing[fetch_index];
   assign fetch_window_less_one = run_window_less_one[fetch_index];
-  assign copy_crossing = run_crossing[copy_run[RUN_INDEX_W-1:0]];
+  assign stage_crossing = run_crossing[stage_index];
+  assign stage_window_less_one = run_window_less_one[stage_index];
+  assign gate_crossing = run_crossing[gate_index];
   assign start_value = run_start_table[start_run];
 
   // The tail is registered, so the reader sees the space one cycle late, never too early.

@@ -18,7 +18,6 @@ module khb_trigger_matcher
     output logic trigger_lost,
     output logic event_sent,
     output logic run_cap_drop,
-    output logic crossing_lost,
     output logic [BUFFER_COUNT_W-1:0] buffer_corrected,
     output logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable,
     output logic [QUEUE_COUNT_W-1:0] queue_corrected,
@@ -29,7 +28,7 @@ module khb_trigger_matcher
   localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1;
   localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W;
   localparam int EVENT_CODE_W = EVENT_DATA_W + secded_check_width(EVENT_DATA_W);
-  localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2;
+  localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1;
   localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W);
   localparam int USE_W = 3;
   localparam int SKID_DEPTH = 2;
@@ -156,7 +155,11 @@ module khb_trigger_matcher
   logic [BUFFER_POINTER_W-1:0] run_start;
   logic [BUFFER_POINTER_W-1:0] next_run_start;
   logic [RUN_POINTER_W-1:0] copy_run;
-  logic [CROSSING_W-1:0] copy_crossing;
+  logic [RUN_INDEX_W-1:0] stage_index;
+  logic [CROSSING_W-1:0] stage_crossing;
+  logic [WINDOW_W-1:0] stage_window_less_one;
+  logic [RUN_POINTER_W-1:0] gate_run;
+  logic [CROSSING_W-1:0] gate_crossing;
   logic [BUFFER_POINTER_W-1:0] buffer_tail;
   logic [BUFFER_POINTER_W-1:0] buffer_head;
   logic [RUN_INDEX_W-1:0] start_run;
@@ -184,11 +187,15 @@ module khb_trigger_matcher
       .fetch_index(fetch_run[RUN_INDEX_W-1:0]),
       .fetch_crossing(fetch_crossing),
       .fetch_window_less_one(fetch_window_less_one),
+      .stage_index(stage_index),
+      .stage_crossing(stage_crossing),
+      .stage_window_less_one(stage_window_less_one),
       .run_done(run_done),
       .run_start(run_start),
       .next_run_start(next_run_start),
       .copy_run(copy_run),
-      .copy_crossing(copy_crossing),
+      .gate_index(gate_run[RUN_INDEX_W-1:0]),
+      .gate_crossing(gate_crossing),
       .buffer_tail(buffer_tail),
       .start_run(start_run),
       .start_value(start_value),
@@ -276,6 +283,11 @@ module khb_trigger_matcher
   logic run_write;
   logic [RUN_INDEX_W-1:0] run_write_address;
   logic [RUN_CODE_W-1:0] run_write_codeword;
+  logic finish_held;
+  logic held_valid;
+  logic held_ready;
+  logic store_corrected;
+  logic store_uncorrectable;
 
   khb_crossing_reader u_reader (
       .clk(clk),
@@ -288,6 +300,9 @@ module khb_trigger_matcher
       .fetch_run(fetch_run),
       .fetch_crossing(fetch_crossing),
       .fetch_window_less_one(fetch_window_less_one),
+      .stage_index(stage_index),
+      .stage_crossing(stage_crossing),
+      .stage_window_less_one(stage_window_less_one),
       .run_done(run_done),
       .run_start(run_start),
       .next_run_start(next_run_start),
@@ -313,8 +328,16 @@ module khb_trigger_matcher
       .run_write(run_write),
       .run_write_address(run_write_address),
       .run_write_codeword(run_write_codeword),
+      .finish_held(finish_held),
+      .held_valid(held_valid),
+      .held_ready(held_ready),
+      .held_list(gate_bus.held_list),
+      .held_list_bad(gate_bus.held_list_bad),
+      .held_counts(gate_bus.held_counts),
+      .held_counts_bad(gate_bus.held_counts_bad),
       .run_cap_drop(run_cap_drop),
-      .crossing_lost(crossing_lost)
+      .store_corrected(store_corrected),
+      .store_uncorrectable(store_uncorrectable)
   );
 
   // event buffer and run descriptors
@@ -357,6 +380,8 @@ module khb_trigger_matcher
   logic event_valid;
   logic [WORD_W-1:0] event_data;
   logic event_ready;
+  logic [BUFFER_COUNT_W-1:0] builder_corrected;
+  logic [BUFFER_COUNT_W-1:0] builder_uncorrectable;
 
   khb_event_builder u_builder (
       .clk(clk),
@@ -388,8 +413,8 @@ module khb_trigger_matcher
       .event_data(event_data),
       .event_ready(event_ready),
       .event_sent(event_sent),
-      .buffer_corrected(buffer_corrected),
-      .buffer_uncorrectable(buffer_uncorrectable),
+      .buffer_corrected(builder_corrected),
+      .buffer_uncorrectable(builder_uncorrectable),
       .queue_uncorrectable(queue_uncorrectable)
   );
 
@@ -397,15 +422,52 @@ module khb_trigger_matcher
   assign event_bus.data = event_data;
   assign event_ready = event_bus.ready;
 
-  // release gate
-  logic copy_pending;
-  logic release_ready;
+  assign buffer_corrected = builder_corrected + BUFFER_COUNT_W'(store_corrected);
+  assign buffer_uncorrectable = builder_uncorrectable + BUFFER_COUNT_W'(store_uncorrectable);
 
-  assign copy_pending = copy_run != run_head;
-  assign release_ready = !(copy_pending && copy_crossing == expiry_ptr) &&
-      !(skid_valid[0] && skid[0].crossing == expiry_ptr) &&
-      !(skid_valid[1] && skid[1].crossing == expiry_ptr);
+  // Runs [copy_run, gate_run) are held. The oldest run that is not held decides the gate.
+  logic [RUN_POINTER_W-1:0] held_count;
+  logic hold_taken;
+  logic gate_pending;
+  logic gate_fetched;
+  logic gate_at_expiry;
+  logic expiry_due;
+  logic skid_at_expiry;
+  logic release_ready;
+  logic release_hold;
+
+  assign hold_taken = gate_bus.hold_taken;
+  assign held_ready = gate_bus.held_ready;
+  assign gate_bus.held_valid = held_valid;
+  assign finish_held = held_count != '0 || hold_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      gate_run   <= '0;
+    end else begin
+      if (hold_taken && !(run_done && finish_held)) begin
+        held_count <= held_count + 1'b1;
+      end else if (!hold_taken && run_done && finish_held) begin
+        held_count <= held_count - 1'b1;
+      end
+      if (hold_taken || (run_done && !finish_held)) begin
+        gate_run <= gate_run + 1'b1;
+      end
+    end
+  end
+
+  assign gate_pending = gate_run != run_head;
+  assign gate_fetched = gate_run != fetch_run;
+  assign gate_at_expiry = gate_pending && gate_crossing == expiry_ptr;
+  assign expiry_due = CROSSING_W'(write_ptr - expiry_ptr) >= CROSSING_W'(SLOT_DEADLINE);
+  assign skid_at_expiry = (skid_valid[0] && skid[0].crossing == expiry_ptr) ||
+      (skid_valid[1] && skid[1].crossing == expiry_ptr);
+  assign release_ready = !gate_at_expiry && !skid_at_expiry;
+  assign release_hold = gate_at_expiry && expiry_due && gate_fetched;
+
   assign gate_bus.release_ready = release_ready;
+  assign gate_bus.release_hold = release_hold;
   assign gate_bus.release_crossing = expiry_ptr;
 
   logic unused_inputs;

@@ -258,12 +258,14 @@ module khb_top
       .trigger_lost(pulses.trigger_lost),
       .event_sent(pulses.event_sent),
       .run_cap_drop(pulses.run_cap_drop),
-      .crossing_lost(pulses.crossing_lost),
       .buffer_corrected(pulses.buffer_corrected),
       .buffer_uncorrectable(pulses.buffer_uncorrectable),
       .queue_corrected(pulses.queue_corrected),
       .queue_uncorrectable(pulses.queue_uncorrectable)
   );
+
+  // no crossing is lost, because a copy that outlives its slot is held
+  assign pulses.crossing_lost = 1'b0;
 
   khb_output u_output (
       .clk(clk),

@@ -47,13 +47,20 @@ module khb_matcher_flat
     // release gate
     output logic gate_release_ready,
     output logic [CROSSING_W-1:0] gate_release_crossing,
+    output logic gate_release_hold,
+    input logic gate_hold_taken,
+    output logic gate_held_valid,
+    input logic gate_held_ready,
+    output list_t [NUM_BANKS-1:0] gate_held_list,
+    output logic [NUM_BANKS-1:0] gate_held_list_bad,
+    output column_counts_t gate_held_counts,
+    output logic gate_held_counts_bad,
 
     // counters
     output logic trigger_accepted,
     output logic trigger_lost,
     output logic event_sent,
     output logic run_cap_drop,
-    output logic crossing_lost,
     output logic [BUFFER_COUNT_W-1:0] buffer_corrected,
     output logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable,
     output logic [QUEUE_COUNT_W-1:0] queue_corrected,
@@ -103,6 +110,14 @@ module khb_matcher_flat
   // release gate
   assign gate_release_ready = gate_bus.release_ready;
   assign gate_release_crossing = gate_bus.release_crossing;
+  assign gate_release_hold = gate_bus.release_hold;
+  assign gate_bus.hold_taken = gate_hold_taken;
+  assign gate_held_valid = gate_bus.held_valid;
+  assign gate_bus.held_ready = gate_held_ready;
+  assign gate_held_list = gate_bus.held_list;
+  assign gate_held_list_bad = gate_bus.held_list_bad;
+  assign gate_held_counts = gate_bus.held_counts;
+  assign gate_held_counts_bad = gate_bus.held_counts_bad;
 
   khb_trigger_matcher #(
       .TRIPLICATE(TRIPLICATE)
@@ -122,7 +137,6 @@ module khb_matcher_flat
       .trigger_lost(trigger_lost),
       .event_sent(event_sent),
       .run_cap_drop(run_cap_drop),
-      .crossing_lost(crossing_lost),
       .buffer_corrected(buffer_corrected),
       .buffer_uncorrectable(buffer_uncorrectable),
       .queue_corrected(queue_corrected),

@@ -49,13 +49,20 @@ module khb_matcher_unit
     // release gate
     output logic release_ready,
     output logic [CROSSING_W-1:0] release_crossing,
+    output logic release_hold,
+    input logic hold_taken,
+    output logic held_valid,
+    input logic held_ready,
+    output logic [NUM_BANKS-1:0][LIST_W-1:0] held_list,
+    output logic [NUM_BANKS-1:0] held_list_bad,
+    output logic [$bits(column_counts_t)-1:0] held_counts,
+    output logic held_counts_bad,
 
     // counter pulses
     output logic trigger_accepted,
     output logic trigger_lost,
     output logic event_sent,
     output logic run_cap_drop,
-    output logic crossing_lost,
     output logic [BUFFER_COUNT_W-1:0] buffer_corrected,
     output logic [BUFFER_COUNT_W-1:0] buffer_uncorrectable,
     output logic [QUEUE_COUNT_W-1:0] queue_corrected,
@@ -117,6 +124,14 @@ module khb_matcher_unit
 
   assign release_ready = gate_bus.release_ready;
   assign release_crossing = gate_bus.release_crossing;
+  assign release_hold = gate_bus.release_hold;
+  assign gate_bus.hold_taken = hold_taken;
+  assign held_valid = gate_bus.held_valid;
+  assign gate_bus.held_ready = held_ready;
+  assign held_list = gate_bus.held_list;
+  assign held_list_bad = gate_bus.held_list_bad;
+  assign held_counts = gate_bus.held_counts;
+  assign held_counts_bad = gate_bus.held_counts_bad;
 
   khb_trigger_matcher u_matcher (
       .clk(clk),
@@ -134,7 +149,6 @@ module khb_matcher_unit
       .trigger_lost(trigger_lost),
       .event_sent(event_sent),
       .run_cap_drop(run_cap_drop),
-      .crossing_lost(crossing_lost),
       .buffer_corrected(buffer_corrected),
       .buffer_uncorrectable(buffer_uncorrectable),
       .queue_corrected(queue_corrected),
