@@ -5,7 +5,7 @@ module khb_reader_copy_harness
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W,
     localparam int EVENT_CODE_W = EVENT_DATA_W + secded_check_width(EVENT_DATA_W),
-    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2,
+    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1,
     localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W)
 ) (
     input logic clk,
@@ -16,6 +16,8 @@ module khb_reader_copy_harness
     input logic [RUN_POINTER_W-1:0] run_head,
     input logic [CROSSING_W-1:0] fetch_crossing,
     input logic [WINDOW_W-1:0] fetch_window_less_one,
+    input logic [CROSSING_W-1:0] stage_crossing,
+    input logic [WINDOW_W-1:0] stage_window_less_one,
     input logic [BUFFER_POINTER_W-1:0] buffer_tail,
     input logic index_read_grant,
     input slot_t index_read_data,
@@ -25,6 +27,8 @@ module khb_reader_copy_harness
     input logic [NUM_BANKS-1:0] bank_response_record_error,
     input link_t [NUM_BANKS-1:0] bank_response_link,
     input logic [NUM_BANKS-1:0] bank_response_link_error,
+    input logic finish_held,
+    input logic held_ready,
 
     // choice of the followed run, and of the bank, list place and column of its record
     input logic follow_run,
@@ -34,7 +38,6 @@ module khb_reader_copy_harness
 );
 
   localparam int SLOT_READ_DELAY = 2;
-  localparam int QUEUE_COUNT_W = $clog2(SLOT_QUEUE_DEPTH + 1);
 
   logic [RUN_POINTER_W-1:0] fetch_run;
   logic run_done;
@@ -54,7 +57,14 @@ module khb_reader_copy_harness
   logic [RUN_INDEX_W-1:0] run_write_address;
   logic [RUN_CODE_W-1:0] run_write_codeword;
   logic run_cap_drop;
-  logic crossing_lost;
+  logic [RUN_INDEX_W-1:0] stage_index;
+  logic held_valid;
+  list_t [NUM_BANKS-1:0] held_list;
+  logic [NUM_BANKS-1:0] held_list_bad;
+  column_counts_t held_counts;
+  logic held_counts_bad;
+  logic store_corrected;
+  logic store_uncorrectable;
   logic [RUN_POINTER_W-1:0] copy_run;
 
   khb_crossing_reader u_reader (
@@ -68,6 +78,9 @@ module khb_reader_copy_harness
       .fetch_run(fetch_run),
       .fetch_crossing(fetch_crossing),
       .fetch_window_less_one(fetch_window_less_one),
+      .stage_index(stage_index),
+      .stage_crossing(stage_crossing),
+      .stage_window_less_one(stage_window_less_one),
       .run_done(run_done),
       .run_start(run_start),
       .next_run_start(next_run_start),
@@ -93,8 +106,16 @@ module khb_reader_copy_harness
       .run_write(run_write),
       .run_write_address(run_write_address),
       .run_write_codeword(run_write_codeword),
+      .finish_held(finish_held),
+      .held_valid(held_valid),
+      .held_ready(held_ready),
+      .held_list(held_list),
+      .held_list_bad(held_list_bad),
+      .held_counts(held_counts),
+      .held_counts_bad(held_counts_bad),
       .run_cap_drop(run_cap_drop),
-      .crossing_lost(crossing_lost)
+      .store_corrected(store_corrected),
+      .store_uncorrectable(store_uncorrectable)
   );
 
   // reset in the first cycle
@@ -109,6 +130,14 @@ module khb_reader_copy_harness
   always_comb begin
     if (!initialized) begin
       assume (!rst_n);
+    end
+  end
+
+  // the run table never holds more than NUM_RUNS runs, and its head is never behind a fetch
+  always_comb begin
+    if (initialized && rst_n) begin
+      assume (RUN_POINTER_W'(fetch_run - copy_run) <= RUN_POINTER_W'(run_head - copy_run));
+      assume (RUN_POINTER_W'(run_head - copy_run) <= RUN_POINTER_W'(NUM_RUNS));
     end
   end
 
@@ -147,7 +176,6 @@ module khb_reader_copy_harness
   logic fetch_taken;
   logic [RUN_POINTER_W-1:0] followed_run;
   logic followed_parity;
-  logic followed_lost;
   logic [LIST_COUNT_W-1:0] followed_place;
   logic [BANK_W-1:0] followed_bank;
   logic [COLUMN_W-1:0] followed_column;
@@ -161,23 +189,14 @@ module khb_reader_copy_harness
   logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] reads_done;
   logic [NUM_BANKS-1:0][ENTRY_W-1:0] expected_entry;
   logic [SLOT_COUNT_W:0] column_written;
-  logic [QUEUE_COUNT_W-1:0] queued;
-  logic [QUEUE_COUNT_W-1:0] queued_ahead;
+  logic [RUN_POINTER_W-1:0] staged_run;
   logic followed_load;
 
-  // runs fetched before the followed run leave the slot queue ahead of it
-  assign queued = u_reader.u_slot_queue.count;
-  assign followed_load = stage == FOLLOW_FETCHED && u_reader.slot_load && queued_ahead == '0;
+  // the staged slot belongs to the run before stage_run
+  assign staged_run = u_reader.stage_run - 1'b1;
+  assign followed_load = stage == FOLLOW_FETCHED && u_reader.slot_load && staged_run == followed_run;
 
-  always_ff @(posedge clk) begin
-    if (stage == FOLLOW_IDLE && fetch_taken && follow_run) begin
-      queued_ahead <= queued - QUEUE_COUNT_W'(u_reader.slot_load);
-    end else if (stage == FOLLOW_FETCHED && u_reader.slot_load && queued_ahead != '0) begin
-      queued_ahead <= queued_ahead - 1'b1;
-    end
-  end
-
-  assign fetch_taken = (index_read_request && index_read_grant) || u_reader.fetch_lost;
+  assign fetch_taken = index_read_request && index_read_grant;
   assign issue_mine = stage == FOLLOW_ISSUING;
   assign response_mine = u_reader.pipe2.valid && u_reader.pipe2.parity == followed_parity &&
       (stage == FOLLOW_ISSUING || stage == FOLLOW_DRAINING);
@@ -223,7 +242,6 @@ module khb_reader_copy_harness
     end
     if (followed_load) begin
       followed_parity <= !u_reader.issue_parity;
-      followed_lost <= u_reader.slot_lost;
       column_limit <= u_reader.slot_data.column_count[followed_column];
       counts_trusted <= !u_reader.slot_info.counts_bad;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -232,7 +250,7 @@ module khb_reader_copy_harness
     end
   end
 
-  assign followed_listed = !followed_lost && followed_place < listed_count[followed_bank];
+  assign followed_listed = followed_place < listed_count[followed_bank];
 
   // walk of the followed run
   always_ff @(posedge clk) begin
@@ -331,10 +349,9 @@ module khb_reader_copy_harness
   logic [EVENT_COUNT_W-1:0] run_length;
   logic [NUM_COLUMNS-1:0] run_truncated;
   logic run_error;
-  logic run_lost;
   logic record_in_run;
 
-  assign {run_length, run_truncated, run_error, run_lost} = run_write_codeword[RUN_DATA_W-1:0];
+  assign {run_length, run_truncated, run_error} = run_write_codeword[RUN_DATA_W-1:0];
   assign record_in_run = BUFFER_POINTER_W'(record_place - run_start) <
       BUFFER_POINTER_W'(run_length);
 
@@ -362,9 +379,7 @@ module khb_reader_copy_harness
       // the descriptor holds the record, or flags its column
       if (run_finishing) begin
         assert (run_write && run_write_address == followed_run[RUN_INDEX_W-1:0]);
-        if (followed_lost) begin
-          assert (run_lost && run_truncated == '1);
-        end else if (followed_listed) begin
+        if (followed_listed) begin
           assert (record_written ? record_in_run : run_truncated[followed_column]);
         end
       end
@@ -383,7 +398,7 @@ module khb_reader_copy_harness
   always_ff @(posedge clk) begin
     if (followed_load) begin
       link_error_seen <= '0;
-      list_bad <= u_reader.slot_lost ? '0 : u_reader.slot_uncorrectable.list;
+      list_bad <= u_reader.slot_uncorrectable.list;
       kept_issued <= '0;
     end else begin
       if (response_mine && bank_response_link_error[u_reader.pipe2.bank]) begin
@@ -402,19 +417,26 @@ module khb_reader_copy_harness
       u_reader.pipe1.parity == followed_parity) + 2'(u_reader.pipe2.valid &&
       u_reader.pipe2.keep && u_reader.pipe2.parity == followed_parity);
   assign accumulating = stage == FOLLOW_DRAINING || (stage == FOLLOW_ISSUING && !u_reader.drain_valid);
-  assign runs_open = RUN_POINTER_W'(u_reader.fetch_waiting) + RUN_POINTER_W'(queued) +
+  assign runs_open = RUN_POINTER_W'(u_reader.slot_valid) + RUN_POINTER_W'(u_reader.store_pending) +
       RUN_POINTER_W'(u_reader.issue_valid) + RUN_POINTER_W'(u_reader.drain_valid);
 
   always_comb begin
     if (initialized && rst_n) begin
       assert (u_reader.fetch_waiting == (slot_read_pipe != '0) && slot_read_pipe != '1);
-      assert (queued <= QUEUE_COUNT_W'(SLOT_QUEUE_DEPTH));
-      assert (!(u_reader.fetch_waiting && u_reader.queue_full));
-      assert (u_reader.slot_valid == (queued != '0));
-      assert (fetch_run - copy_run == runs_open);
+      assert (!(u_reader.slot_valid && u_reader.store_pending));
+      assert (u_reader.stage_run - copy_run == runs_open);
+      assert (RUN_POINTER_W'(fetch_run - u_reader.stage_run) >=
+              RUN_POINTER_W'(u_reader.fetch_waiting));
+      assert (RUN_POINTER_W'(fetch_run - u_reader.stage_run) <=
+              RUN_POINTER_W'(fetch_run - copy_run));
       assert (buffer_head == next_run_start + BUFFER_POINTER_W'(u_reader.copied_length));
+      assert (!u_reader.issue_paused || !u_reader.issue_valid ||
+              !((u_reader.pipe1.valid && u_reader.pipe1.parity == u_reader.issue_parity) ||
+              (u_reader.pipe2.valid && u_reader.pipe2.parity == u_reader.issue_parity)));
       assert (!(u_reader.drain_valid && u_reader.issue_valid &&
                 u_reader.drain_parity == u_reader.issue_parity));
+      assert (!u_reader.drain_valid || u_reader.issue_valid ||
+              u_reader.drain_parity == u_reader.issue_parity);
       assert (!u_reader.pipe1.valid || (u_reader.issue_valid &&
               u_reader.pipe1.parity == u_reader.issue_parity) || (u_reader.drain_valid &&
               u_reader.pipe1.parity == u_reader.drain_parity));
@@ -433,18 +455,16 @@ module khb_reader_copy_harness
 
       case (stage)
         FOLLOW_FETCHED: begin
-          assert (queued_ahead < queued || (u_reader.fetch_waiting && queued_ahead == queued &&
-                  fetch_run == followed_run + 1'b1));
-          assert (followed_run == copy_run + RUN_POINTER_W'(u_reader.drain_valid) +
-                  RUN_POINTER_W'(u_reader.issue_valid) + RUN_POINTER_W'(queued_ahead));
+          assert (RUN_POINTER_W'(followed_run - copy_run) >= RUN_POINTER_W'(u_reader.drain_valid) +
+                  RUN_POINTER_W'(u_reader.issue_valid));
+          assert (RUN_POINTER_W'(followed_run - copy_run) < RUN_POINTER_W'(fetch_run - copy_run));
         end
         FOLLOW_ISSUING: begin
           assert (u_reader.issue_valid && u_reader.issue_parity == followed_parity);
           assert (followed_run == copy_run + RUN_POINTER_W'(u_reader.drain_valid));
           assert (u_reader.issue_info.counts[followed_column] == column_limit);
           assert (u_reader.issue_info.counts_bad == !counts_trusted);
-          assert (u_reader.issue_info.lost == followed_lost);
-          assert (u_reader.issue_info.list_bad == (list_bad != '0));
+          assert (u_reader.issue_info.list_bad == list_bad);
           assert (kept_issued == u_reader.issue_count);
           assert (u_reader.issue_count <= u_reader.issue_cap);
           assert (u_reader.issue_cap <= EVENT_COUNT_W'(EVENT_BUFFER_DEPTH));
@@ -454,8 +474,7 @@ module khb_reader_copy_harness
                     (LIST_COUNT_W + 1)'(u_reader.issue_remaining[bank]) <=
                     (LIST_COUNT_W + 1)'(listed_count[bank]));
             assert (reads_done[bank] + u_reader.issue_remaining[bank] == listed_count[bank] ||
-                    list_bad[bank] || link_error_seen[bank] || u_reader.issue_info.stopped ||
-                    followed_lost);
+                    list_bad[bank] || link_error_seen[bank]);
           end
           if (u_reader.drain_valid) begin
             assert (column_written == '0 && !record_written && !record_capped &&
@@ -467,11 +486,9 @@ module khb_reader_copy_harness
           assert (followed_run == copy_run);
           assert (u_reader.drain_info.counts[followed_column] == column_limit);
           assert (u_reader.drain_info.counts_bad == !counts_trusted);
-          assert (u_reader.drain_info.lost == followed_lost);
-          assert (u_reader.drain_info.list_bad == (list_bad != '0));
+          assert (u_reader.drain_info.list_bad == list_bad);
           assert (!followed_listed || reads_done[followed_bank] > followed_place ||
-                  list_bad[followed_bank] || link_error_seen[followed_bank] ||
-                  u_reader.drain_info.stopped);
+                  list_bad[followed_bank] || link_error_seen[followed_bank]);
         end
         default: begin
         end
@@ -507,7 +524,7 @@ module khb_reader_copy_harness
     if (initialized && rst_n) begin
       cover (run_finishing && followed_listed && record_written && followed_place != '0);
       cover (run_finishing && followed_listed && !record_written);
-      cover (run_finishing && followed_lost);
+      cover (run_finishing && finish_held);
     end
   end
 

@@ -327,8 +327,12 @@ module khb_crossing_reader
   read_tag_t pipe1;
   read_tag_t pipe2;
 
-  // A held run can end only once the previous held return has been taken, so every run waits
-  // while one is offered.
+  // A held run can end only once the previous held return has been taken, so a drain waits
+  // while one is offered. The next run issues nothing meanwhile, because its responses would
+  // land in the results of the waiting run.
+  logic issue_paused;
+
+  assign issue_paused = drain_valid && held_valid;
   assign issue_idle = issue_remaining == '0;
   assign issue_retire = issue_valid && issue_idle && (!drain_valid || drain_finish);
   assign slot_load = slot_valid && (!issue_valid || issue_retire);
@@ -350,7 +354,7 @@ module khb_crossing_reader
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      eligible[bank] = issue_valid && issue_remaining[bank] != '0 &&
+      eligible[bank] = issue_valid && !issue_paused && issue_remaining[bank] != '0 &&
           (!bank_inflight[bank] || link_back[bank]) && bank_read_ready[bank];
     end
   end
