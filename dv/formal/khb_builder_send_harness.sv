@@ -5,7 +5,7 @@ module khb_builder_send_harness
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W,
     localparam int EVENT_CODE_W = EVENT_DATA_W + secded_check_width(EVENT_DATA_W),
-    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2,
+    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1,
     localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W)
 ) (
     input logic clk,
@@ -96,7 +96,6 @@ module khb_builder_send_harness
   logic [EVENT_COUNT_W-1:0] followed_length;
   logic [NUM_COLUMNS-1:0] followed_truncated;
   logic followed_error;
-  logic followed_lost;
   logic [BUFFER_POINTER_W-1:0] followed_start;
   logic [EVENT_COUNT_W-1:0] followed_index;
   logic [EVENT_DATA_W-1:0] followed_word;
@@ -107,7 +106,6 @@ module khb_builder_send_harness
     followed_length <= followed_length;
     followed_truncated <= followed_truncated;
     followed_error <= followed_error;
-    followed_lost <= followed_lost;
     followed_start <= followed_start;
     followed_index <= followed_index;
     followed_word <= followed_word;
@@ -121,7 +119,7 @@ module khb_builder_send_harness
   khb_secded_encode #(
       .DATA_W(RUN_DATA_W)
   ) u_descriptor_encode (
-      .data({followed_length, followed_truncated, followed_error, followed_lost}),
+      .data({followed_length, followed_truncated, followed_error}),
       .codeword(descriptor_codeword)
   );
 

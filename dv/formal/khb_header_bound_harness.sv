@@ -5,7 +5,7 @@ module khb_header_bound_harness
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W,
     localparam int EVENT_CODE_W = EVENT_DATA_W + secded_check_width(EVENT_DATA_W),
-    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 2,
+    localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1,
     localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W)
 ) (
     input logic clk,

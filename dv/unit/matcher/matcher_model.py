@@ -86,6 +86,7 @@ class Crossing:
         self.walks = [[record for record in records if record.bank == bank] for bank in range(NUM_BANKS)]
         self.by_value = {record.value: record for record in records}
         self.released = False
+        self.held = False
         self.index_reads = 0
         self.bad_lists = set()
         self.bad_heads = {}
@@ -107,6 +108,12 @@ class Crossing:
                 word = (((walk[0].entry << ENTRY_W) | walk[-1].entry) << LIST_COUNT_W) | len(walk)
                 value |= word << (LIST_LSB + bank * LIST_W)
         return value
+
+    def held_fields(self):
+        # lists and column counts that the return of a held crossing carries
+        word = self.slot_word()
+        lists = [field(word, LIST_LSB + bank * LIST_W, LIST_W) for bank in range(NUM_BANKS)]
+        return lists, field(word, COUNT_LSB, NUM_COLUMNS * SLOT_COUNT_W)
 
     def uncorrectable_word(self):
         return sum(1 << (2 + bank) for bank in self.bad_lists)
@@ -146,25 +153,14 @@ def in_order(part, whole):
 class EventChecker:
     """Checks received events against the triggers and the crossings."""
 
-    def __init__(self, crossings, triggers, deadline_cycles):
+    def __init__(self, crossings, triggers):
         self.crossings = crossings
         self.triggers = triggers
         self.copies = {}
-        self.lost_crossings = set()
         self.caps = {}
-        first_summary = {}
         for trigger in triggers:
-            summary_cycle = float("inf") if trigger.summary_cycle is None else trigger.summary_cycle
             for absolute in range(trigger.crossing, trigger.crossing + trigger.window):
                 self.caps.setdefault(absolute, set()).add(run_cap(trigger.window))
-                first_summary[absolute] = min(first_summary.get(absolute, summary_cycle), summary_cycle)
-
-        # a copy may end at the deadline only if no summary covering it left before
-        self.may_be_cut = {
-            absolute
-            for absolute, cycle in first_summary.items()
-            if absolute in deadline_cycles and cycle >= deadline_cycles[absolute]
-        }
 
     def check_event(self, trigger):
         words = trigger.words
@@ -186,7 +182,6 @@ class EventChecker:
 
         truncated = 0
         uncorrectable = 0
-        crossing_lost = 0
         position = 0
         for absolute in range(trigger.crossing, trigger.crossing + trigger.window):
             crossing = self.crossings[absolute]
@@ -212,14 +207,7 @@ class EventChecker:
             self.copies[absolute] = values
 
             missing = [record for record in crossing.records if record.value not in values]
-            if absolute in self.may_be_cut and not crossing.index_reads:
-                # a copy starts with the read of the slot, so an unread crossing is lost
-                if kept:
-                    raise AssertionError(f"{where}: records of crossing {crossing.slot} sent without a slot read")
-                self.lost_crossings.add(absolute)
-                crossing_lost = 1
-                truncated = (1 << NUM_COLUMNS) - 1
-            elif crossing.bad_lists:
+            if crossing.bad_lists:
                 uncorrectable = 1
                 for bank in crossing.bad_lists:
                     if walked[bank]:
@@ -238,9 +226,6 @@ class EventChecker:
                             f"{where}: bank {bank} of crossing {crossing.slot} gave {len(walked[bank])} records, "
                             f"expected one of {sorted(allowed)}"
                         )
-            elif absolute in self.may_be_cut:
-                if len(kept) > max(min(len(crossing.records), cap) for cap in self.caps[absolute]):
-                    raise AssertionError(f"{where}: crossing {crossing.slot} gave {len(kept)} records past its cap")
             else:
                 allowed = {min(len(crossing.records), cap) for cap in self.caps[absolute]}
                 if len(kept) not in allowed:
@@ -254,24 +239,18 @@ class EventChecker:
             raise AssertionError(f"{where}: record {records[position]} is outside the window or out of crossing order")
 
         got = (summary["truncated"], summary["uncorrectable"], summary["crossing_lost"])
-        want = (truncated, uncorrectable, crossing_lost)
+        want = (truncated, uncorrectable, 0)
         if got != want:
             raise AssertionError(f"{where}: truncated/uncorrectable/crossing lost {got}, expected {want}")
 
-    def cap_drop_range(self):
-        low = 0
-        high = 0
+    def cap_drops(self):
+        drops = 0
         for absolute, values in self.copies.items():
-            missing = len(self.crossings[absolute].records) - len(values)
             crossing = self.crossings[absolute]
             if crossing.bad_lists or any(record.link_error for record in crossing.records):
                 continue
-            if absolute in self.may_be_cut:
-                high += 0 if absolute in self.lost_crossings else missing
-            else:
-                low += missing
-                high += missing
-        return low, high
+            drops += len(crossing.records) - len(values)
+        return drops
 
 
 def check_lost_flags(triggers, losses):

@@ -13,9 +13,10 @@ from matcher_model import (
     EVENT_BUFFER_DEPTH,
     HEADER_LIMIT,
     NUM_BANKS,
-    NUM_COLUMNS,
     NUM_SLOTS,
     RECORD_W,
+    LIST_W,
+    NUM_COLUMNS,
     SLOT_DEADLINE,
     TRIGGER_DEPTH,
     WORD_HEADER,
@@ -46,7 +47,6 @@ PULSES = (
     "trigger_lost",
     "event_sent",
     "run_cap_drop",
-    "crossing_lost",
     "buffer_corrected",
     "buffer_uncorrectable",
     "queue_corrected",
@@ -105,8 +105,12 @@ class MatcherBench:
         self.index_pending = {}
         self.bank_pending = [{} for _ in range(NUM_BANKS)]
         self.bank_reads = {}
-        self.release_sampled = (0, 0)
         self.release_busy = None
+        self.held = deque()
+        self.holds = 0
+        self.held_returns = 0
+        self.held_ready_probability = 0.5
+        self.held_offer = None
         self.expiry_at = {}
         self.event_ready = lambda bench: True
         self.bank_ready_probability = 1.0
@@ -121,7 +125,6 @@ class MatcherBench:
         self.quarantine_requests = 0
         self.quarantined = 0
         self.pulses = {name: 0 for name in PULSES}
-        self.deadline_cycles = {}
         self.bad_list_plan = {}
         self.deposits = []
         self.free_choices = 0
@@ -206,6 +209,8 @@ class MatcherBench:
         dut.bank_read_ready.value = 0
         dut.bank_response_valid.value = 0
         dut.event_ready.value = 0
+        dut.hold_taken.value = 0
+        dut.held_ready.value = 0
         self.drive_time()
         dut.rst_n.value = 0
         for _ in range(4):
@@ -248,7 +253,6 @@ class MatcherBench:
             if time.write - time.expiry >= NUM_SLOTS:
                 raise MatcherError(f"write pointer entered slot {time.write % NUM_SLOTS} of an unreleased crossing")
             self.create_crossing(time.write)
-            self.deadline_cycles[time.write - SLOT_DEADLINE] = self.cycle
             for absolute in range(time.trigger, time.trigger - 3, -1):
                 self.reached.setdefault(absolute, self.cycle)
                 if absolute < time.trigger:
@@ -259,17 +263,37 @@ class MatcherBench:
         phase = time.phase
         dut.ready.value = self.ready
 
+        # The gate outputs follow the state of this cycle, so they are read once the new inputs
+        # have settled, as release sees them.
+        await Timer(1, unit="ns")
+        gate_ready = self.signal("release_ready")
+        gate_hold = self.signal("release_hold")
+        gate_crossing = self.signal("release_crossing")
+        if gate_ready and gate_hold:
+            raise MatcherError(f"cycle {self.cycle}: release_ready and release_hold together")
+
         # release first, then the reader, in cycles admission leaves unused
         admission_busy = phase in ADMISSION_PHASES and self.rng.random() < self.admission_busy_probability
         release = False
+        hold = False
         if self.release_busy is None and not admission_busy and phase in ADMISSION_PHASES + (SETTLE_PHASE,):
             candidate = time.expiry
-            ready, crossing = self.release_sampled
             settled = candidate in self.passed and self.cycle >= self.passed[candidate] + SETTLE_PHASE
-            if candidate < time.trigger and settled and ready and crossing == candidate % NUM_SLOTS:
-                release = True
-        reader_grant = phase == 6 or (not admission_busy and not release)
+            if candidate < time.trigger and settled and gate_crossing == candidate % NUM_SLOTS:
+                release = bool(gate_ready)
+                hold = bool(gate_hold)
+        if hold:
+            self.check_hold(time.expiry)
+        dut.hold_taken.value = int(hold)
+        reader_grant = phase == 6 or (not admission_busy and not release and not hold)
         dut.index_read_grant.value = int(reader_grant)
+
+        # a held crossing is returned in a cycle without a release
+        offered = self.signal("held_valid")
+        held_ready = 0
+        if offered and self.release_busy is None and not release and not hold:
+            held_ready = int(self.rng.random() < self.held_ready_probability)
+        dut.held_ready.value = held_ready
 
         # index and bank responses two cycles after the read
         data, uncorrectable = self.index_pending.pop(self.cycle, (None, 0))
@@ -314,13 +338,18 @@ class MatcherBench:
 
         await ReadOnly()
 
-        if release:
+        if release or hold:
             self.release_busy = self.cycle
-            self.release_crossing(time.expiry)
+            if release:
+                self.release_crossing(time.expiry)
+            else:
+                self.crossings[time.expiry].held = True
+                self.held.append(time.expiry)
+                self.holds += 1
             self.expiry_at[self.cycle + RELEASE_TO_ADVANCE] = time.expiry + 1
         elif self.release_busy is not None and self.cycle >= self.release_busy + RELEASE_TO_ADVANCE:
             self.release_busy = None
-        self.release_sampled = (self.signal("release_ready"), self.signal("release_crossing"))
+        self.sample_held_return(held_ready)
 
         if tag is not None:
             self.decide_trigger(tag)
@@ -358,6 +387,53 @@ class MatcherBench:
             self.last_trigger_crossing = time.trigger
         else:
             self.losses.append(self.cycle)
+
+    def check_hold(self, absolute):
+        crossing = self.crossings[absolute]
+        where = f"cycle {self.cycle}: hold of crossing {absolute % NUM_SLOTS}"
+        if self.time.write - absolute < SLOT_DEADLINE:
+            raise MatcherError(f"{where} before its slot deadline")
+        if crossing.index_reads != 1:
+            raise MatcherError(f"{where}, whose slot was read {crossing.index_reads} times")
+
+    def sample_held_return(self, held_ready):
+        valid = self.signal("held_valid")
+        offer = None
+        if valid:
+            offer = (
+                self.signal("held_list"),
+                self.signal("held_list_bad"),
+                self.signal("held_counts"),
+                self.signal("held_counts_bad"),
+            )
+        if self.held_offer is not None and offer != self.held_offer:
+            raise MatcherError(f"cycle {self.cycle}: held return withdrawn or changed before it was taken")
+        self.held_offer = offer
+        if not valid or not held_ready:
+            return
+        self.held_offer = None
+        if not self.held:
+            raise MatcherError(f"cycle {self.cycle}: held return offered with no crossing held")
+        absolute = self.held.popleft()
+        crossing = self.crossings[absolute]
+        lists, counts = crossing.held_fields()
+        list_word, list_bad, counts_word, counts_bad = offer
+        expected_bad = sum(1 << bank for bank in crossing.bad_lists)
+        if list_bad != expected_bad or counts_bad != 0:
+            raise MatcherError(
+                f"cycle {self.cycle}: held return of crossing {absolute % NUM_SLOTS} flags lists {list_bad:#x} "
+                f"and counts {counts_bad}, expected {expected_bad:#x} and 0"
+            )
+        for bank in range(NUM_BANKS):
+            if bank not in crossing.bad_lists and field(list_word, bank * LIST_W, LIST_W) != lists[bank]:
+                raise MatcherError(
+                    f"cycle {self.cycle}: held return of crossing {absolute % NUM_SLOTS} carries list "
+                    f"{field(list_word, bank * LIST_W, LIST_W):#x} for bank {bank}, expected {lists[bank]:#x}"
+                )
+        if counts_word != counts:
+            raise MatcherError(f"cycle {self.cycle}: held return of crossing {absolute % NUM_SLOTS} column counts differ")
+        self.release_crossing(absolute)
+        self.held_returns += 1
 
     def index_read(self, slot):
         absolute = self.live_crossing(slot)
@@ -457,7 +533,9 @@ class MatcherBench:
         await self.idle(4 * PHASES)
 
     def finish(self):
-        checker = EventChecker(self.crossings, self.triggers, self.deadline_cycles)
+        if self.held or self.signal("held_valid"):
+            raise MatcherError(f"{len(self.held)} held crossings not returned at the end")
+        checker = EventChecker(self.crossings, self.triggers)
         for trigger in self.triggers:
             checker.check_event(trigger)
         check_lost_flags(self.triggers, self.losses)
@@ -468,7 +546,7 @@ class MatcherBench:
         for absolute, crossing in self.crossings.items():
             if crossing.index_reads and absolute not in covered:
                 raise MatcherError(f"crossing {absolute % NUM_SLOTS} read without a trigger covering it")
-            if absolute in covered and absolute not in checker.may_be_cut:
+            if absolute in covered:
                 if crossing.index_reads != 1:
                     raise MatcherError(f"covered crossing {absolute % NUM_SLOTS} read {crossing.index_reads} times")
                 for bank, walk in enumerate(crossing.walks):
@@ -482,14 +560,11 @@ class MatcherBench:
             "trigger_accepted": len(self.triggers),
             "trigger_lost": len(self.losses),
             "event_sent": len(self.triggers),
-            "crossing_lost": len(checker.lost_crossings),
+            "run_cap_drop": checker.cap_drops(),
         }
         got = {name: self.pulses[name] for name in expected}
         if got != expected:
             raise MatcherError(f"counter pulses {got}, expected {expected}")
-        low, high = checker.cap_drop_range()
-        if not low <= self.pulses["run_cap_drop"] <= high:
-            raise MatcherError(f"{self.pulses['run_cap_drop']} run cap drops counted, expected {low} to {high}")
         upsets = {name: self.pulses[name] for name in PULSES[5:] if self.pulses[name]}
         if upsets:
             raise MatcherError(f"buffer or queue upsets reported without an upset: {upsets}")
@@ -580,7 +655,7 @@ async def run_caps(dut):
         await bench.until_crossing(first + window + bench.time.latency + 2)
         await bench.drain()
     checker = bench.finish()
-    dut._log.info(f"run cap drops {checker.cap_drop_range()[0]}")
+    dut._log.info(f"run cap drops {checker.cap_drops()}")
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
@@ -643,9 +718,10 @@ async def lost_triggers(dut):
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")
-async def slot_deadline(dut):
+async def held_copies(dut):
     latency = 480
     bench = MatcherBench(dut, 55, latency=latency)
+    bench.held_ready_probability = 0.1
     await bench.start()
     bench.ready = 1
     bench.event_ready = lambda bench: False
@@ -660,21 +736,52 @@ async def slot_deadline(dut):
     for tag, target in enumerate(targets):
         bench.trigger_at(target + latency, 2, 60 + tag)
 
-    # the copies are spaced so that only the event buffer can hold the fifth crossing back
+    # the first four copies fill the event buffer, so the last two pass their slot deadlines
     await bench.until_crossing(targets[-1] + SLOT_DEADLINE + 12)
+    held = [absolute for absolute in targets if bench.crossings[absolute].held]
+    if not set(targets[4:]) <= set(held):
+        raise MatcherError(f"crossings {held} held at their deadlines, expected at least {targets[4:]}")
+    if bench.held_returns:
+        raise MatcherError("a held crossing was returned before its copy could end")
     bench.event_ready = lambda bench: True
     await bench.drain()
     bench.trigger_at(bench.time.write + 1, 2, 70)
     await bench.drain()
-    checker = bench.finish()
+    bench.finish()
     for trigger in bench.triggers[4:6]:
         summary = parse_summary(trigger.words[1])
-        if summary["record_count"] != 0 or summary["truncated"] == 0:
-            raise MatcherError(f"crossing past its deadline gave summary {summary}")
-    if not set(targets[4:]) <= checker.may_be_cut:
-        raise MatcherError("stimulus did not hold the late crossings past their deadline")
-    reads = [bench.crossings[target].index_reads for target in targets[4:]]
-    dut._log.info(f"lost crossings {sorted(checker.lost_crossings)}, slot reads of the late crossings {reads}")
+        if summary["record_count"] != 10 or summary["truncated"]:
+            raise MatcherError(f"held crossing gave summary {summary}")
+    if bench.held_returns != bench.holds:
+        raise MatcherError(f"{bench.holds} crossings held and {bench.held_returns} returned")
+    dut._log.info(f"{bench.holds} crossings held and returned")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def one_bank_latency_500(dut):
+    latency = 500
+    bench = MatcherBench(dut, 73, latency=latency)
+    bench.default_records = (0, 3)
+    await bench.start()
+    bench.ready = 1
+    await bench.until_steady()
+
+    # a walk on one bank takes two cycles a record, so 200 records outlive the slot
+    first = bench.time.write + 2
+    bench.plan[first] = (plan_records(200, bench.rng, banks=1), 0)
+    bench.window = 1
+    bench.trigger_for(first, 3, 1)
+    bench.trigger_for(first + 2, 5, 2)
+    await bench.until_crossing(first + SLOT_DEADLINE + 8)
+    if not bench.crossings[first].held:
+        raise MatcherError("the long copy was not held at its deadline")
+    await bench.drain()
+    bench.finish()
+    summary = parse_summary(bench.triggers[0].words[1])
+    listed = len(bench.crossings[first].records)
+    if summary["record_count"] != listed or summary["truncated"]:
+        raise MatcherError(f"held copy gave summary {summary}, expected {listed} records")
+    dut._log.info(f"{bench.holds} crossings held, output idle throughout")
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -909,9 +1016,8 @@ async def random_stalls(dut):
             tag += 1
     await bench.until_crossing(last)
     await bench.drain(60000)
-    checker = bench.finish()
-    cut = len(checker.may_be_cut)
-    dut._log.info(f"{len(bench.triggers)} events, {len(bench.losses)} lost triggers, {cut} crossings past a deadline")
+    bench.finish()
+    dut._log.info(f"{len(bench.triggers)} events, {len(bench.losses)} lost triggers, {bench.holds} crossings held")
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -968,13 +1074,12 @@ async def long_stall_latency_500(dut):
     await bench.until_crossing(first + 600)
     stall["on"] = False
     await bench.drain(80000)
-    checker = bench.finish()
+    bench.finish()
     if len(bench.triggers) != TRIGGER_DEPTH:
         raise MatcherError(f"{len(bench.triggers)} triggers accepted during the stall, expected {TRIGGER_DEPTH}")
-    dut._log.info(
-        f"{len(bench.losses)} lost triggers, {len(checker.may_be_cut)} crossings past a deadline, "
-        f"{len(checker.lost_crossings)} crossings lost"
-    )
+    if not bench.holds:
+        raise MatcherError("no crossing was held during the stall")
+    dut._log.info(f"{len(bench.losses)} lost triggers, {bench.holds} crossings held and returned")
 
 
 @cocotb.test(timeout_time=8000, timeout_unit="us")
@@ -1117,7 +1222,7 @@ async def queue_words_in_one_cycle(dut):
     bench.plan[first] = (plan_records(8, bench.rng), 0)
     bench.trigger_for(first, 1, 21)
     await bench.drain()
-    checker = EventChecker(bench.crossings, bench.triggers, bench.deadline_cycles)
+    checker = EventChecker(bench.crossings, bench.triggers)
     for trigger in bench.triggers:
         checker.check_event(trigger)
     got = {name: bench.pulses[name] for name in expected}
@@ -1170,7 +1275,7 @@ async def buffer_words_in_one_cycle(dut):
         raise MatcherError(f"{len(bench.triggers) - bench.current_event} events not sent")
     await bench.idle(4 * PHASES)
 
-    checker = EventChecker(bench.crossings, bench.triggers, bench.deadline_cycles)
+    checker = EventChecker(bench.crossings, bench.triggers)
     for trigger in bench.triggers:
         checker.check_event(trigger)
     descriptors = sum(trigger.window for trigger in bench.triggers)
@@ -1183,3 +1288,52 @@ async def buffer_words_in_one_cycle(dut):
             f"event buffer and descriptor reads counted as {got}, expected {expected} "
             f"({descriptors} descriptors, {records} records)"
         )
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def kept_word_upsets(dut):
+    bench = MatcherBench(dut, 74, latency=8)
+    await bench.start()
+    bench.ready = 1
+    bench.event_ready = lambda bench: False
+    await bench.until_steady()
+
+    # The first crossing fills the event buffer, so the slot words of the later runs wait in
+    # the store while the output is stopped. Runs 3 and 4 are past the staged run.
+    first = bench.time.write + 2
+    sizes = (300, 10, 10, 12, 12)
+    for index, size in enumerate(sizes):
+        bench.plan[first + 2 * index] = (plan_records(size, bench.rng), 0)
+    for index in range(len(sizes)):
+        bench.trigger_for(first + 2 * index, 4, 90 + index)
+    await bench.until_crossing(first + 2 * len(sizes) + bench.time.latency + 2)
+    crossings = [bench.crossings[first + 2 * index] for index in range(len(sizes))]
+    if any(crossing.index_reads != 1 for crossing in crossings):
+        raise MatcherError("not every slot was read before the upsets")
+
+    # a single error in the column counts of run 3, a double error in one list of run 4
+    store = dut.u_matcher.u_reader.u_slot_ram.memory
+    list_code_w = LIST_W + 1 + 7
+    counts_base = NUM_BANKS * list_code_w
+    bad_bank = crossings[4].records[0].bank
+    bench.deposits = [
+        (store[3], (counts_base + 7,)),
+        (store[4], (bad_bank * list_code_w, bad_bank * list_code_w + 1)),
+    ]
+    await bench.step()
+    crossings[4].bad_lists.add(bad_bank)
+    bench.event_ready = lambda bench: True
+    await bench.drain()
+
+    checker = EventChecker(bench.crossings, bench.triggers)
+    for trigger in bench.triggers:
+        checker.check_event(trigger)
+    flags = [parse_summary(trigger.words[1])["uncorrectable"] for trigger in bench.triggers]
+    if flags != [0, 0, 0, 0, 1]:
+        raise MatcherError(f"summary uncorrectable flags {flags}, expected only the last")
+    if not (bench.quarantine_requests >> bad_bank) & 1:
+        raise MatcherError(f"no quarantine request for bank {bad_bank}")
+    expected = {"buffer_corrected": 1, "buffer_uncorrectable": 1}
+    got = {name: bench.pulses[name] for name in expected}
+    if got != expected:
+        raise MatcherError(f"kept word upsets counted as {got}, expected {expected}")

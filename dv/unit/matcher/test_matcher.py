@@ -9,7 +9,8 @@ TESTS = [
     "overlapping_windows",
     "run_caps",
     "lost_triggers",
-    "slot_deadline",
+    "held_copies",
+    "one_bank_latency_500",
     "random_order",
     "uncorrectable_records",
     "lost_flag_next_summary",
@@ -26,6 +27,7 @@ TESTS = [
     "event_buffer_upsets",
     "queue_words_in_one_cycle",
     "buffer_words_in_one_cycle",
+    "kept_word_upsets",
 ]
 
 
