@@ -31,7 +31,7 @@ module khb_entry_checkers
         .write_ptr(u_matcher.u_reader.write_ptr),
         .walk_start(u_matcher.u_reader.slot_load),
         .walk_start_crossing(u_matcher.u_reader.slot_crossing),
-        .walk_start_lost(u_matcher.u_reader.slot_lost),
+        .walk_start_lost(1'b0),
         .walk_start_list_bad(u_matcher.u_reader.slot_uncorrectable.list[bank]),
         .walk_end(u_matcher.u_reader.issue_retire)
     );
