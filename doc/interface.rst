@@ -205,7 +205,8 @@ crossing's drop mask is set.
    bank of that entry is still in service in the cycle of the decision.
 
 usage(c) is the number of entries that column c holds in crossings not yet
-released. The other terms are these:
+released or held (see Usage return), so a held crossing keeps its entries in
+usage and in the shared count until its return. The other terms are these:
 
 =================== ================================================================
 term                value
@@ -470,14 +471,20 @@ like any release, with the same index cycles, slot read, clear and move of the
 expiry pointer, but it splices no list, returns no usage and does not count as
 a list waiting for its splice under Free entries.
 
-A held crossing is returned once its copy is complete. The return starts in a
-cycle h in which no release is in progress or due and every splice of the
-previous release or return has been accepted. It needs no index cycle. It
-splices the lists of the crossing from the slot word that the reader keeps and
-returns columns 4k to 4k+3 in cycle h+1+k, so a take in cycle t sees group k
-exactly when t+2 ≥ h+2+k. The cycle h is not specified further, because it
-waits for the releases that are due. Under Free entries a held return counts
-as a release that starts in cycle h−2.
+A crossing counts as held from the start cycle of its hold to the start cycle
+of its return. Held crossings are returned one at a time, in the order in which
+they were held, once their copies are complete. A return needs no index cycle
+and starts in phase 3 (cycle h) of the first crossing in which the copy is
+complete and no release started in the phases 6 to 2 before it, whose usage
+groups would meet those of the return. Release starts no release in phase 4 of
+a crossing in which a return starts, and a release that is due is never held
+back otherwise, so a settle-phase release and a return fit in every crossing.
+The return splices the lists of the crossing from the slot word that the reader
+keeps, with its splice requests in cycle h+1, and returns columns 4k to 4k+3 in
+cycle h+1+k, so a take in cycle t sees group k exactly when t+2 ≥ h+2+k. Under
+Free entries a held return counts as a release that starts in cycle h−2. The
+crossing in which a copy completes is not specified, so neither is h, beyond
+coming after the hold.
 
 Release owns the index in the settle phase and is served first in every cycle
 that its owner leaves unused. A due release therefore starts in the first cycle
@@ -559,7 +566,8 @@ events never interleave. An event consists of a header, a summary and then its
 record words.
 
 * The header is sent as soon as the event is the oldest unsent event and the
-  trigger pointer has reached the last crossing of its window.
+  trigger pointer has reached the last crossing of its window, that is when
+  trigger − T ≥ W − 1 (mod 512) or the copy of that crossing is complete.
 * The summary is sent once every crossing of the window has been copied
   completely.
 * The record words follow in crossing order. Within one crossing the order is
@@ -618,8 +626,9 @@ bits     field            contents
 39:0     record           the record as it was sent
 ======== ================ ============================================
 
-The records of an event are all admitted records whose stamps lie in the
-window, each once per event. A record of a crossing covered by two triggers is
+The records of an event are all records admitted for the crossings T to
+T+W−1 of its trigger, each once per event. A record admitted for a crossing
+512 crossings later, with the same stamp, belongs to that later crossing only. A record of a crossing covered by two triggers is
 sent in both events.
 
 Truncation bit c of the summary is set when column c had a record refused for
@@ -650,8 +659,14 @@ starting at the settle phase after the crossing closes. A run holds at most
 256 records for W = 1, 128 for W = 2 and 64 for W = 3 or 4. Records past
 the cap are dropped, counted in RUN_CAP_DROPS and flag their column. Which
 records of the crossing are dropped is free. A run shared by triggers of
-different windows takes the cap of the window of the first trigger that covers
-its crossing.
+different windows keeps the cap that the first trigger that covers its crossing
+gave it. All runs of one event must fit in the event buffer together, because a
+walk waits while the buffer is full and only the oldest event can free it. The
+new runs of a trigger therefore take the largest cap among 256, 128, 64, 32, 16
+and 8 that is at most 256/W and at which the caps of the shared runs and of the
+new runs add up to at most 256. Only a window change makes this smaller than
+256/W. For example, a trigger with W = 4 whose crossing is the last one of a
+window of 2 (cap 128) gives its three new runs a cap of 32.
 
 The reader reads the slot of every covered crossing from the settle phase after
 the crossing closes, whether or not the event buffer has room, and keeps the
@@ -689,7 +704,7 @@ the output. No crossing is lost, so the crossing_lost flag of the summary is
 always zero and CROSSINGS_LOST stays zero. Every accepted trigger produces one
 event with all records of its window up to the run caps.
 
-Held crossings are returned in crossing order. While the output stalls the
+While the output stalls the
 event buffer, held crossings keep their entries, so admission refuses records
 once the banks are full (counted in REFUSED and flagged in the drop masks), and
 the trigger queue counts triggers as lost once it is full. Nothing is lost from
@@ -1069,8 +1084,8 @@ In the first cycle in which the scrubber sees bank b quarantined, it notes the
 write pointer w. Admission places no record in a quarantined bank, so every
 entry of the bank belongs to a crossing up to w. The scrubber waits until w has
 been released, which holds once off(w) > off(write), and until every crossing
-that was held in the first cycle in which that holds has been returned (see
-Usage return). A crossing held later has no list in the bank. It then starts
+that was held in the first cycle in which that holds has started its return
+(see Usage return). A crossing held later has no list in the bank. It then starts
 the relink sweep of the bank. The sweep writes every data and link word of the bank with a
 valid codeword and links all 1,024 entries into its free list. It takes 1,024
 cycles, plus one for every cycle in which an append or a read of the bank takes
