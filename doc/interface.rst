@@ -475,8 +475,8 @@ A crossing counts as held from the start cycle of its hold to the start cycle
 of its return. Held crossings are returned one at a time, in the order in which
 they were held, once their copies are complete. A return needs no index cycle
 and starts in phase 3 (cycle h) of the first crossing in which the copy is
-complete and no release started in the phases 6 to 2 before it, whose usage
-groups would meet those of the return. Release starts no release in phase 4 of
+complete and no release starts in that phase 3 or started in the phases 6 to 2
+before it, whose usage groups would meet those of the return. Release starts no release in phase 4 of
 a crossing in which a return starts, and a release that is due is never held
 back otherwise, so a settle-phase release and a return fit in every crossing.
 The return splices the lists of the crossing from the slot word that the reader
