@@ -598,7 +598,8 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
    * - ``entry_owner``
      - Every entry is free, in exactly one crossing list, or being read, a
        walk reads every entry of its crossing once, and a list is spliced
-       once.
+       once, by the release of its crossing or by the held return of its
+       hold.
      - abc bmc3
      - bounded, depth 81 from reset
      - 162 s
@@ -625,6 +626,12 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - smtbmc yices
      - cover reached at step 48, within depth 49
      - 121 s
+   * - ``entry_hold_cycle``
+     - One entry is appended and read, its crossing is held, and the held
+       return splices it, within the depth of ``entry_release``.
+     - smtbmc yices
+     - cover reached at step 49, within depth 50
+     - 223 s
    * - ``scrub_writeback``
      - A write-back of the data or link scrub pipeline never changes the
        value stored in its word.
@@ -825,6 +832,16 @@ matcher. The event buffer is drained at once. Records and run requests reach
 the harness only while ``ready`` is high, and the walkers are enabled by
 ``ready`` as in the scrubber.
 
+The wrapper also plays the hold gate of the matcher. The oldest run that is
+not held decides the gate, and once the slot read of that run has been
+granted, its crossing is offered to release as a hold whenever the free input
+``deadline_choice`` is high. At the proof size the slot deadline lies 28
+crossings (224 cycles) after the write, past every depth, so the free input
+stands in for it and a hold can come in any cycle in which the matcher could
+ask for one. The reader tells the wrapper when a copy ends, the wrapper says
+whether that run is held, and the reader offers the lists of a held run to
+release, which returns them, all as in the matcher.
+
 One entry of one bank is chosen at reset by free inputs. The wrapper follows
 its owner from the bank's operations: an append of the entry lists it under
 the crossing of its record, and a splice of that crossing in that bank frees
@@ -836,11 +853,20 @@ it. It asserts the following:
   crossing,
 - a walk of its crossing reads it exactly once,
 - a splice whose list has the entry as head or tail is made only while the
-  entry is listed under the crossing being released, so a list is never
-  spliced twice.
+  entry is listed under the crossing being released, or, for the splice of a
+  held return, while it is listed under the hold being returned, so a list is
+  never spliced twice,
+- a held return is taken only while a crossing is held.
+
+The wrapper numbers holds and held returns in order. The entry takes the
+number of a hold of its crossing while it is listed, and a splice that follows
+a held return frees it only if it carries the number of that return. A splice
+belongs to the latest load of release, the read data of a release or the
+offered lists of a held return, because a new load waits for every splice of
+the previous one.
 
 In simulation, ``khb_entry_checker`` asserts the same of every entry for
-pops, appends, reads, walks and splices.
+pops, appends, reads, walks, holds and splices.
 
 Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
 ``entry_release`` and ``entry_scrub`` start in the cycle at which ``ready``
@@ -892,6 +918,26 @@ splice. The reuse of a released
 entry is not reached. A spliced entry joins the tail of its bank's free list
 behind every other free entry, and at two records per crossing it would be
 popped again about 14 crossings later.
+
+``entry_hold_cycle`` runs the same with the slot deadline left free, and its
+cover asks for a splice of the entry by a held return after a read. It is
+reached 49 cycles after ``ready`` rises. The entry is appended after 9 cycles
+and read after 41. Its crossing is held after 44, when the walk has ended but
+the copy is not yet complete, the held return is taken after 48 and the
+splice follows after 49. ``entry_release`` and ``entry_scrub`` (50 cycles from
+the rise of ``ready``) therefore take in a hold and its return.
+``entry_owner`` ends 46 cycles after the rise, after the hold but before its
+return.
+
+The following is not reached by any depth of the entry proofs:
+
+- a walk that starts on a held list, because at two records per crossing a
+  walk ends before release can hold its crossing,
+- a new list of a crossing number whose earlier list is still held, which
+  needs the write pointer to come round the 32 slots (256 cycles),
+- an upset in a slot word kept by the reader.
+
+These are checked in simulation only, by ``khb_entry_checker``.
 
 Walkers and upsets
 ^^^^^^^^^^^^^^^^^^
@@ -959,6 +1005,10 @@ The unrolled design is cut down as follows to reach its depth:
   Admission takes the banks in turn and each bank keeps two entries
   prefetched, so a crossing list holds one entry at most in each bank. This
   removes behaviour.
+- The slot deadline is a free input of the gate (``deadline_choice``), so a
+  crossing can be held in any cycle after the slot read of its run has been
+  granted, much earlier than 28 crossings after its write. This adds
+  behaviour, so it cannot hide a failure.
 - The read words of the index column-count and drop-mask memories and of the
   bank data memories are free values in every cycle (Yosys ``cutpoint``).
   This only adds behaviour, so it cannot hide a failure.
@@ -983,7 +1033,8 @@ The tasks above follow one entry through the whole path from admission to
 release. The ghost tasks on ``khb_entry_ghost_proof`` keep an owner for every
 entry of both banks instead, and check the list logic of the bank in full:
 pops, appends, walks past the first entry, splices of long lists, the reuse
-of spliced entries and link write-backs over listed words.
+of spliced entries and link write-backs over listed words. A held return reaches
+the bank as an ordinary splice, so holds change nothing in these tasks.
 
 Ghost harness
 ^^^^^^^^^^^^^
@@ -1316,7 +1367,9 @@ What the proofs leave out
 - The index, admission, release and reader side of the ghost harness's
   environment is asserted in simulation only, and the whole path from
   admission to release is bounded to 84 cycles from reset, in which a
-  crossing list never holds more than one entry in a bank.
+  crossing list never holds more than one entry in a bank. A hold and its
+  return are reached, but not a walk of a held list or a held crossing whose
+  number is used again (see Write-to-release cycle).
 - ``entry_scrub`` reaches 50 cycles after ``ready`` rises, the same depth as
   ``entry_release``, so its scrubs meet appends, pops, one walk and one
   release splice of each list, but no relink sweep. It rests on
@@ -1360,7 +1413,9 @@ unit tests whose units contain the checked module.
      - ``khb_top``
      - ``append_takes_free_entry``, ``pop_takes_free_entry``,
        ``read_of_listed_entry``, ``walk_reads_entry_once``,
-       ``walk_reads_every_listed_entry``, ``splice_frees_its_list``
+       ``walk_reads_its_own_list``, ``walk_reads_every_listed_entry``,
+       ``splice_frees_its_list``, ``held_return_of_held_crossing``,
+       ``held_list_spliced_by_its_return``, ``return_splices_held_list``
    * - ``khb_bank_checker``
      - ``khb_bank``
      - ``no_write_back_over_newer_data``, ``data_scrub_sees_every_write``,
@@ -1397,17 +1452,32 @@ walks the recorded links from the list head and must free exactly the list
 count of listed entries, ending at the list tail. It is bound at the top level only, because the unit testbench
 of the bank splices and reads lists that no append built.
 
+A held crossing keeps its entries listed after its slot is cleared, and once
+the write pointer comes round, new records of the same crossing number start
+a new list in the slot. The checker therefore gives every hold a tag in hold
+order when release reports it (``hold_taken``, with the crossing in
+``release_crossing``), and the entries then listed under that crossing carry
+the tag until they are spliced. A splice of a tagged list must come from the
+held return that release took last (``held_valid`` and ``held_ready``), must
+be of the oldest held crossing not yet returned and must equal the list that
+the matcher offered. A splice of the list offered by the return must be of a
+tagged list. Every entry that a splice frees must belong to the same list as
+the head, untagged lists by crossing and tagged lists by tag.
+
 The entry checker also follows each walk of the crossing reader, from the
-load of its slot to its retirement. No entry may be read twice in one walk,
-and a walk that ends must have read every entry that was listed under its
-crossing in the bank when the slot was loaded. The second check is skipped
-when the reader stops reading the bank, which it does for a lost crossing,
-for a slot whose list for the bank decoded as uncorrectable, after a read of
-the bank that returned an uncorrectable link word, and once the write
-pointer has come within the slot deadline of the crossing. It is also
-skipped while the bank is quarantined or sweeping, because a quarantined
-bank drops its splices and the checker's lists then no longer match the
-index. Records past the run cap are still read, so the cap is no exclusion.
+load of its slot to its retirement. A walk of a crossing that has a held list
+on which no walk has started is the walk of the oldest such list. Any other
+walk is of the untagged list of its crossing. No entry may be read twice in
+one walk, every read must be of an entry of the walk's list, and a walk that
+ends must have read every entry of that list as it stood when the slot was
+loaded. The last two checks are skipped when the reader stops reading the
+bank, which it does for a slot whose list for the bank decoded as
+uncorrectable and after a read of the bank that returned an uncorrectable
+link word. They are also skipped while the bank is quarantined or sweeping,
+because a quarantined bank drops its splices and the checker's lists then no
+longer match the index. Records past the run cap are still read, so the cap
+is no exclusion. No walk is cut at the slot deadline any more, so the
+deadline is no exclusion either.
 
 The bank checker states each assertion of ``bank_ports`` as one property on
 the ports of the scrub pipeline and its RAM. It encodes the write-back word

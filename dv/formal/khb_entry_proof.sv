@@ -3,7 +3,9 @@ module khb_entry_proof
 #(
     parameter bit SCRUB = 1'b0,
     parameter bit DIRECTED = 1'b0,
+    parameter bit HOLD = 1'b0,
     localparam int RUN_POINTER_W = RUN_INDEX_W + 1,
+    localparam int HOLD_TAG_W = 3,
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
     localparam int RUN_SLOTS = 4,
     localparam int RUN_SLOT_W = $clog2(RUN_SLOTS)
@@ -16,6 +18,9 @@ module khb_entry_proof
     // a trigger asks for a run of one crossing
     input logic create_valid,
     input logic [CROSSING_W-1:0] create_crossing,
+
+    // the copy of the expiry crossing has reached its slot deadline
+    input logic deadline_choice,
 
     // entry followed by the ghost, fixed at reset
     input logic [ BANK_W-1:0] tracked_bank_choice,
@@ -69,11 +74,18 @@ module khb_entry_proof
   logic [CROSSING_W-1:0] trigger_ptr;
   logic [CROSSING_W-1:0] expiry_ptr;
   logic release_ready;
+  logic release_hold;
+  logic hold_taken;
+  logic finish_held;
+  logic held_valid;
+  logic held_ready;
   logic [CROSSING_W-1:0] closed_limit;
   logic [RUN_POINTER_W-1:0] run_head;
   logic [RUN_POINTER_W-1:0] copy_run;
   logic [RUN_POINTER_W-1:0] fetch_run;
   logic [CROSSING_W-1:0] fetch_crossing;
+  logic [RUN_INDEX_W-1:0] stage_index;
+  logic [CROSSING_W-1:0] stage_crossing;
   logic run_done;
   logic [BUFFER_POINTER_W-1:0] buffer_head;
 
@@ -100,13 +112,21 @@ module khb_entry_proof
       .usage_reload_column('0),
       .usage_reload_value('0),
       .release_ready(release_ready),
+      .release_hold(release_hold),
       .release_crossing(expiry_ptr),
+      .hold_taken(hold_taken),
+      .finish_held(finish_held),
+      .held_valid(held_valid),
+      .held_ready(held_ready),
       .closed_limit(closed_limit),
       .run_head(run_head),
       .copy_index(copy_run[RUN_INDEX_W-1:0]),
       .fetch_run(fetch_run),
       .fetch_crossing(fetch_crossing),
       .fetch_window_less_one('0),
+      .stage_index(stage_index),
+      .stage_crossing(stage_crossing),
+      .stage_window_less_one('0),
       .run_done(run_done),
       .run_start(),
       .next_run_start(),
@@ -119,7 +139,8 @@ module khb_entry_proof
       .run_write_address(),
       .run_write_codeword(),
       .run_cap_drop(),
-      .crossing_lost(),
+      .store_corrected(),
+      .store_uncorrectable(),
       .bank_quarantined(),
       .bank_free_count(),
       .data_corrected(),
@@ -158,8 +179,6 @@ module khb_entry_proof
   logic [CROSSING_W-1:0] trigger_offset;
   logic [CROSSING_W-1:0] write_offset;
   logic [CROSSING_W-1:0] newest_offset;
-  logic copy_pending;
-  logic [CROSSING_W-1:0] copy_crossing;
 
   assign create_offset  = crossing_offset(create_crossing, expiry_ptr);
   assign trigger_offset = crossing_offset(trigger_ptr, expiry_ptr);
@@ -222,9 +241,43 @@ module khb_entry_proof
   end
 
   assign fetch_crossing = run_crossing[fetch_run[RUN_SLOT_W-1:0]];
-  assign copy_pending   = copy_run != run_head;
-  assign copy_crossing  = run_crossing[copy_run[RUN_SLOT_W-1:0]];
-  assign release_ready  = !(copy_pending && copy_crossing == expiry_ptr);
+  assign stage_crossing = run_crossing[stage_index[RUN_SLOT_W-1:0]];
+
+  // gate of the matcher
+  // Runs from copy_run up to gate_run are held, and the oldest run that is not held decides the
+  // gate. The slot deadline is a free input, because at the proof size it lies 28 crossings
+  // after the write, far past the depth. A hold can therefore come at any cycle after the slot
+  // read of the run has been granted.
+  logic [RUN_POINTER_W-1:0] gate_run;
+  logic [RUN_POINTER_W-1:0] held_count;
+  logic gate_pending;
+  logic gate_fetched;
+  logic [CROSSING_W-1:0] gate_crossing;
+  logic gate_at_expiry;
+
+  assign gate_pending = gate_run != run_head;
+  assign gate_fetched = gate_run != fetch_run;
+  assign gate_crossing = run_crossing[gate_run[RUN_SLOT_W-1:0]];
+  assign gate_at_expiry = gate_pending && gate_crossing == expiry_ptr;
+  assign release_ready = !gate_at_expiry;
+  assign release_hold = gate_at_expiry && gate_fetched && deadline_choice;
+  assign finish_held = held_count != '0 || hold_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      gate_run   <= '0;
+    end else begin
+      if (hold_taken && !(run_done && finish_held)) begin
+        held_count <= held_count + 1'b1;
+      end else if (!hold_taken && run_done && finish_held) begin
+        held_count <= held_count - 1'b1;
+      end
+      if (hold_taken || (run_done && !finish_held)) begin
+        gate_run <= gate_run + 1'b1;
+      end
+    end
+  end
 
   // link ram without write-backs
   // The task cuts the enable of each link ram and it is rebuilt here without the write-back
@@ -282,22 +335,71 @@ module khb_entry_proof
   logic tracked_end_spliced;
   logic tracked_read;
   logic [CROSSING_W-1:0] splice_crossing;
-  logic [CROSSING_W-1:0] read_crossing;
   logic walk_start;
   logic walk_end;
+  logic [CROSSING_W-1:0] walk_start_crossing;
 
   assign splice_crossing = u_harness.u_release.clear_crossing;
-  assign read_crossing = u_harness.u_reader.issue_crossing;
   assign walk_start = u_harness.u_reader.slot_load;
   assign walk_end = u_harness.u_reader.issue_retire;
+
+  // runs are walked in the order in which they were made
+  logic [RUN_POINTER_W-1:0] walk_run;
+  logic [CROSSING_W-1:0] walk_crossing;
+
+  assign walk_start_crossing = run_crossing[walk_run[RUN_SLOT_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_run <= '0;
+    end else if (walk_start) begin
+      walk_run <= walk_run + 1'b1;
+      walk_crossing <= walk_start_crossing;
+    end
+  end
+
+  // holds and held returns in order
+  // A splice comes from the latest load of release, the read data of a release or the held
+  // word of a return, because a new load waits for every splice of the previous one.
+  logic [HOLD_TAG_W-1:0] hold_tag_next;
+  logic [HOLD_TAG_W-1:0] return_tag_next;
+  logic [HOLD_TAG_W-1:0] return_tag;
+  logic held_return;
+  logic return_source;
+
+  assign held_return = held_valid && held_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_tag_next <= '0;
+      return_tag_next <= '0;
+      return_source <= 1'b0;
+    end else begin
+      if (hold_taken) begin
+        hold_tag_next <= hold_tag_next + 1'b1;
+      end
+      if (held_return) begin
+        return_tag_next <= return_tag_next + 1'b1;
+        return_tag <= return_tag_next;
+        return_source <= 1'b1;
+      end else if (u_harness.u_release.data_stage) begin
+        return_source <= 1'b0;
+      end
+    end
+  end
 
   // ghost owner of the followed entry
   logic listed;
   logic [CROSSING_W-1:0] owner;
+  logic held;
+  logic [HOLD_TAG_W-1:0] tag;
+  logic splice_of_owner;
 
   assign tracked_append = append_valid[tracked_bank] && append_entry[tracked_bank] == tracked_entry;
   assign tracked_pop = pop_grant[tracked_bank] && pop_entry[tracked_bank] == tracked_entry;
-  assign tracked_splice = splice_grant[tracked_bank] && listed && owner == splice_crossing;
+  assign splice_of_owner = listed &&
+      (return_source ? held && tag == return_tag : !held && owner == splice_crossing);
+  assign tracked_splice = splice_grant[tracked_bank] && splice_of_owner;
   assign tracked_end_spliced = splice_grant[tracked_bank] &&
       (splice_list[tracked_bank].head == tracked_entry ||
        splice_list[tracked_bank].tail == tracked_entry);
@@ -306,11 +408,16 @@ module khb_entry_proof
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       listed <= 1'b0;
+      held   <= 1'b0;
     end else if (tracked_append) begin
       listed <= 1'b1;
+      held   <= 1'b0;
       owner  <= append_record[tracked_bank].stamp;
     end else if (tracked_splice) begin
       listed <= 1'b0;
+    end else if (hold_taken && listed && !held && owner == expiry_ptr) begin
+      held <= 1'b1;
+      tag  <= hold_tag_next;
     end
   end
 
@@ -323,8 +430,7 @@ module khb_entry_proof
       walk_expected <= 1'b0;
       walk_seen <= 1'b0;
     end else if (walk_start) begin
-      walk_expected <= listed && owner == u_harness.u_reader.slot_crossing &&
-          !u_harness.u_reader.slot_lost;
+      walk_expected <= listed && owner == walk_start_crossing;
       walk_seen <= 1'b0;
     end else if (tracked_read) begin
       walk_seen <= 1'b1;
@@ -337,10 +443,11 @@ module khb_entry_proof
       assert (!tracked_pop || !listed);
       assert (!tracked_append || !listed);
       assert (!append_valid[tracked_bank] || prefetch_count[tracked_bank] != '0);
-      assert (!tracked_read || (listed && owner == read_crossing));
+      assert (!tracked_read || (listed && owner == walk_crossing));
       assert (!tracked_read || !walk_seen);
       assert (!walk_end || !walk_expected || walk_seen);
-      assert (!tracked_end_spliced || (listed && owner == splice_crossing));
+      assert (!tracked_end_spliced || splice_of_owner);
+      assert (!held_return || return_tag_next != hold_tag_next);
     end
   end
 
@@ -357,7 +464,7 @@ module khb_entry_proof
 
   always_comb begin
     if (initialized && rst_n) begin
-      cover (tracked_splice && was_read);
+      cover (tracked_splice && was_read && held == HOLD);
     end
   end
 
@@ -386,7 +493,8 @@ module khb_entry_proof
 
   // With DIRECTED, records come in every cycle that allows one, a run is made for every closed
   // crossing, and the first entry of bank 0 is followed. The cover then shows the cycle at which
-  // the first record is released after its read.
+  // the first record is released after its read. Without HOLD no crossing is held, and with it
+  // the cover asks for the record to be returned after a hold.
   if (DIRECTED) begin : g_directed
     always_comb begin
       assume (record_valid == (phase == '0 || phase == PHASE_W'(PHASES - 1)));
@@ -396,6 +504,7 @@ module khb_entry_proof
       assume (create_crossing == trigger_ptr);
       assume (tracked_bank == '0);
       assume (tracked_entry == '0);
+      assume (HOLD || !deadline_choice);
     end
   end
 

@@ -37,7 +37,12 @@ module khb_proof_harness
 
     // release gate from the matcher
     input logic release_ready,
+    input logic release_hold,
     input logic [CROSSING_W-1:0] release_crossing,
+    output logic hold_taken,
+    input logic finish_held,
+    output logic held_valid,
+    output logic held_ready,
 
     // crossing reader, run table side
     input logic [CROSSING_W-1:0] closed_limit,
@@ -46,6 +51,9 @@ module khb_proof_harness
     output logic [RUN_POINTER_W-1:0] fetch_run,
     input logic [CROSSING_W-1:0] fetch_crossing,
     input logic [WINDOW_W-1:0] fetch_window_less_one,
+    output logic [RUN_INDEX_W-1:0] stage_index,
+    input logic [CROSSING_W-1:0] stage_crossing,
+    input logic [WINDOW_W-1:0] stage_window_less_one,
     output logic run_done,
     output logic [BUFFER_POINTER_W-1:0] run_start,
     output logic [BUFFER_POINTER_W-1:0] next_run_start,
@@ -58,7 +66,8 @@ module khb_proof_harness
     output logic [RUN_INDEX_W-1:0] run_write_address,
     output logic [RUN_CODE_W-1:0] run_write_codeword,
     output logic run_cap_drop,
-    output logic crossing_lost,
+    output logic store_corrected,
+    output logic store_uncorrectable,
 
     // bank state and error pulses
     output logic [NUM_BANKS-1:0] bank_quarantined,
@@ -118,7 +127,11 @@ module khb_proof_harness
   assign audit_bus.reload_value = usage_reload_value;
 
   assign gate_bus.release_ready = release_ready;
+  assign gate_bus.release_hold = release_hold;
   assign gate_bus.release_crossing = release_crossing;
+  assign hold_taken = gate_bus.hold_taken;
+  assign held_valid = gate_bus.held_valid;
+  assign held_ready = gate_bus.held_ready;
 
   khb_timebase #(
       .TRIPLICATE(TRIPLICATE)
@@ -282,6 +295,9 @@ module khb_proof_harness
       .fetch_run(fetch_run),
       .fetch_crossing(fetch_crossing),
       .fetch_window_less_one(fetch_window_less_one),
+      .stage_index(stage_index),
+      .stage_crossing(stage_crossing),
+      .stage_window_less_one(stage_window_less_one),
       .run_done(run_done),
       .run_start(run_start),
       .next_run_start(next_run_start),
@@ -307,8 +323,16 @@ module khb_proof_harness
       .run_write(run_write),
       .run_write_address(run_write_address),
       .run_write_codeword(run_write_codeword),
+      .finish_held(finish_held),
+      .held_valid(gate_bus.held_valid),
+      .held_ready(gate_bus.held_ready),
+      .held_list(gate_bus.held_list),
+      .held_list_bad(gate_bus.held_list_bad),
+      .held_counts(gate_bus.held_counts),
+      .held_counts_bad(gate_bus.held_counts_bad),
       .run_cap_drop(run_cap_drop),
-      .crossing_lost(crossing_lost)
+      .store_corrected(store_corrected),
+      .store_uncorrectable(store_uncorrectable)
   );
 
 endmodule
