@@ -246,7 +246,7 @@ module khb_entry_proof
   // gate of the matcher
   // Runs from copy_run up to gate_run are held, and the oldest run that is not held decides the
   // gate. The slot deadline is a free input, because at the proof size it lies 28 crossings
-  // after the write, far past the depth. A hold can therefore come at any cycle after the slot
+  // after the write, far past the depth. A hold can therefore come in any cycle after the slot
   // read of the run has been granted.
   logic [RUN_POINTER_W-1:0] gate_run;
   logic [RUN_POINTER_W-1:0] held_count;
