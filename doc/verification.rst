@@ -602,18 +602,18 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        hold.
      - abc bmc3
      - bounded, depth 81 from reset
-     - 162 s
+     - 1,055 s
    * - ``entry_release``
      - The same, from the rise of ``ready``.
      - abc bmc3
      - bounded, depth 50
-     - 408 s
+     - 1,154 s
    * - ``entry_scrub``
      - The same, from the rise of ``ready``, with the data and link walkers
        of both banks and single upsets in link words.
      - abc bmc3
      - bounded, depth 50
-     - 394 s
+     - 1,322 s
    * - ``entry_cycle``
      - One entry is appended, read and spliced within the depth of
        ``entry_release``.
@@ -873,8 +873,9 @@ Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
 rises, and ``entry_scrub`` also turns on the walkers and reports single upsets
 on link reads. The cover tasks ``entry_cycle`` and ``entry_scrub_cycle`` start
 there too and show that the depths of ``entry_release`` and ``entry_scrub``
-take in a full write-to-release cycle. The depths
-and run times are in the table above.
+take in a full write-to-release cycle, and ``entry_hold_cycle`` shows the
+same for a held crossing. The depths and run times are in the table above.
+The entry tasks were timed two at a time on a shared machine.
 
 Start at ready
 ^^^^^^^^^^^^^^
@@ -1277,8 +1278,10 @@ In simulation, ``khb_entry_ghost_checker`` keeps the same owner and rank for
 every entry of every bank at full size, with the crossing of the record as
 the list. It is bound at the top level, where every list comes from
 admission, and it stops checking a bank while it is quarantined until its
-rebuild sweep. Its concurrent assertions are listed below with the facts
-they mirror.
+rebuild sweep. A list whose crossing is held is told apart from a later list
+of the same crossing by a tag in hold order, as in ``khb_entry_checker``, and
+keeps the count it had at the hold. Its concurrent assertions are listed below
+with the facts they mirror.
 
 .. list-table::
    :header-rows: 1
@@ -1311,8 +1314,12 @@ they mirror.
    * - ``ghost_splice_of_whole_list``
      - release splices a whole list with its head, tail and count, and no
        entry of it is queued (environment)
+   * - ``ghost_splice_of_whole_held_list``
+     - a held return splices a whole held list with its head, tail and the
+       count it had at the hold (environment)
    * - ``ghost_splice_after_appends``
-     - release splices no list appended in the same cycle or the two before
+     - release splices no list appended in the same cycle or the two before,
+       apart from a held list, whose crossing can have a new list by then
        (environment)
    * - ``ghost_read_of_listed``
      - the reader reads only listed entries (environment)
@@ -1478,6 +1485,13 @@ because a quarantined bank drops its splices and the checker's lists then no
 longer match the index. Records past the run cap are still read, so the cap
 is no exclusion. No walk is cut at the slot deadline any more, so the
 deadline is no exclusion either.
+
+A hold that splices its lists as a release does was planted in a copy of the
+tree (``assign load = data_stage || return_stage;`` in ``khb_release``), with
+the release and audit checkers unbound, because they stop the run first. The
+top-level cases ``dense_crossing_latency_500`` and
+``one_bank_crossing_latency_480`` of the default build then stop on
+``held_list_spliced_by_its_return``.
 
 The bank checker states each assertion of ``bank_ports`` as one property on
 the ports of the scrub pipeline and its RAM. It encodes the write-back word
