@@ -467,11 +467,10 @@ cycles without a take to hold with a bank read every two cycles.
        record per cycle a full run is certain only up to latency 475 for
        W = 1, 491 for W = 2 and 499 for W = 3 or 4.
      - serious
-     - None in this design. Slot reads cannot help, because the copy is
-       bounded by the event-buffer write rate. A copy has to outlive its
-       slot, and the README lists the cut as a known issue.
-     - ``top_deadline::dense_crossing_latency_500``, ``_496`` and ``_492``,
-       expected failures.
+     - Slot reads cannot help, because the copy is bounded by the event-buffer
+       write rate. A copy now outlives its slot: the crossing is held at the
+       deadline and returned once its copy is complete (HD rows).
+     - ``top_deadline::dense_crossing_latency_500``, ``_496`` and ``_492``.
    * - CU-2
      - Four records taken per crossing move the bank pointer one bank a take,
        so the first take of every crossing can go to the same bank. 128
@@ -482,8 +481,8 @@ cycles without a take to hold with a bank read every two cycles.
      - Partial. The reader issues the next read of a bank in the cycle the
        response of the previous one arrives, so one bank is walked one entry
        every two cycles (HW rows). 128 records in one bank still need about
-       256 cycles, and the README lists the cut as a known issue.
-     - ``top_deadline::one_bank_crossing_latency_480``, expected failure.
+       256 cycles, so the crossing is held at its deadline (HD rows).
+     - ``top_deadline::one_bank_crossing_latency_480``.
    * - CU-3
      - Whether a phase 2 is a catch-up cycle depends on the reader's state,
        which the ports do not show, so a testbench cannot tell a catch-up
@@ -517,8 +516,8 @@ cycles without a take to hold with a bank read every two cycles.
        next crossing starts only when the previous one ends, so a window of
        four dense crossings delivers far less than its caps.
      - serious
-     - None in this design, as CU-1.
-     - As CU-1, and ``top_deadline::deadline_stress``, expected failure.
+     - As CU-1, by held crossings.
+     - As CU-1, and ``top_deadline::deadline_stress``.
    * - HW-2
      - The specification did not say which link the next read of a bank
        uses when it is issued in the cycle the previous answer arrives, nor

@@ -2026,19 +2026,21 @@ Results
 
 ``make pnr`` gave the following. Cells are counted after the flow's synthesis
 (macros included), with the area of the placed instances, and slack in ps.
-The matcher and the registers were laid out at the RTL that ships, the
-matcher with its queue of slot reads and the registers with the read wait
-state. The RTL of every other unit has not changed since its layout, and the
-timebase, output and service layouts come from an earlier run than the rest.
-Only admission and the matcher ran with the hold margin, and the other units
-passed without it.
+The index and admission were laid out at the RTL that ships, with the
+catch-up cycle of the reader. The registers ran with the read wait state. The
+matcher, release and the scrubber changed with held crossings after their
+layouts, and their rows are from the RTL before that change. The RTL of every
+other unit has not changed since its layout, and the timebase, output and
+service layouts come from an earlier run than the rest. Only the index,
+admission and the matcher ran with the hold margin, and the other units passed
+without it.
 
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
 unit                size              cells  area   WC      WC     BC      BC     DRC  unrouted result
                                              (um2)  setup   hold   setup   hold
 =================== ================= ====== ====== ======= ====== ======= ====== ==== ======== ======
-index               whole, 28 macros  11,963 9,607  97.6    62.6   567.0   25.1   0    0        pass
-admission           whole             19,761 2,619  71.7    31.9   571.5   25.6   0    0        pass
+index               whole, 28 macros  12,112 9,633  69.8    56.4   554.6   28.9   0    0        pass
+admission           whole             20,341 2,683  44.1    22.8   556.0   22.7   0    0        pass
 release             whole             1,714  252    381.5   36.0   719.1   28.5   0    0        pass
 timebase            whole             512    86     1,455.1 56.8   1,769.0 38.0   0    0        pass
 output              whole             473    80     716.6   87.1   871.3   39.0   0    0        pass
@@ -2066,9 +2068,8 @@ first event RAM macro.
 Run times
 ~~~~~~~~~
 
-The index took 88 minutes, and admission 81 minutes at an earlier RTL, on four cores of a
-machine that was also running simulations and proofs, most of it in detailed
-routing. On four cores each, with two layouts and the simulations of other
+The index took 42 minutes and admission 43 minutes, side by side on two
+cores each, beside simulations and proofs, most of it in detailed routing. On four cores each, with two layouts and the simulations of other
 work running beside them, the ingress took about 66 minutes, the bank 44 and
 the registers 48, and the scrubber 31 beside admission. The matcher took 88
 minutes on eight cores, alone among the layouts but beside a CI run, and 129

@@ -32,7 +32,9 @@ compressor to the hit buffer of release 1.0.
 - Triplicated phase, crossing pointers and trigger-queue bindings, voted and rewritten every cycle, for a latency of 4
   to 500 crossings. A 512-slot crossing index, SECDED per codeword, on a fixed 8-cycle port frame.
 - A 32-deep trigger queue with windows of 1 to 4 crossings. Events leave in trigger order with the tag in the header
-  and the truncation bits and uncorrectable flag in the summary.
+  and the truncation bits and uncorrectable flag in the summary. The reader keeps the slot word of every run, so a
+  copy that is not complete at its slot deadline outlives the slot: the crossing is held and its entries go back to
+  the free lists once the copy ends. No copy is cut, whatever the latency, the banks of the records or the output.
 - One 64-bit output with event and service virtual channels of 8 credits each, and at least one service word in eight
   when both are backlogged.
 - A scrubber with its own walker for each data RAM, link RAM and the index, corrected write-back in idle slots, an
@@ -126,7 +128,7 @@ below.
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +428.8 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, APB reads with their one wait state and writes other than READBACK without one, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
-| layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8, and the index, admission and the matcher at the RTL before the catch-up cycle), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
+| layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8, and the matcher, release and scrubber at the RTL before held crossings), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
 | layout of the whole block, 320 MHz | flat through global routing, 131,771 cells, setup +0.1 ps and hold +59.8 ps at WC and +547.8 / +25.5 ps at BC, the worst path across units from ingress to index, +65.4 ps on the APB port path from `paddr` to `pslverr` | `make pnr-top` |
 
 The cluster compressor, with the targets of its specification:
@@ -151,14 +153,11 @@ The cluster compressor, with the targets of its specification:
 
 - Command decoder: the triplicated command decoder with configuration scrubbing, a second block usable on its own
   like the cluster compressor, is not built yet.
-- Copies cut at the slot deadline with the output flowing: a crossing whose walk takes longer than the time between
-  its close and its slot deadline is cut although the event credits never run out, and the specification allows such
-  a cut only when the output stalls the event buffer. The reader writes at most one record per cycle into the event
-  buffer and reads one bank's list one entry every two cycles, and a crossing closed at latency L has about
-  8 x (508 - L) - 5 cycles. 128 records of one crossing arrive as 54, 86 and 118 at latencies 500, 496 and 492, and
-  128 records of one crossing in one bank arrive as 107 at latency 480 (design review CU-1 and CU-2). A copy cut after
-  its run cap also leaves the records past the cap that it never reached uncounted in RUN_CAP_DROPS. Mending it needs
-  a copy that outlives its slot. Five cases of `top_deadline` are expected failures in both builds.
+- Audit paused by held crossings: the accounting audit trusts no index pass during which a crossing was held past
+  its slot deadline, because a held crossing keeps usage and entries that no slot shows. While copies keep falling
+  behind their deadlines (the output throttled near latency 500), usage lost to a double error in a slot's column
+  counts is not restored, and the column can be refused below its reserve until a pass without a hold (design
+  review HD-5).
 - Entry invariant: the ghost owner of every bank entry is checked only to 30 cycles from reset (`make formal-entry`),
   because no run of its induction step decided within 18 minutes with any solver tried. The bank's shape and held link
   words are proved unbounded, the reuse of a spliced entry is only covered, and the path from admission to release is
@@ -184,13 +183,11 @@ The cluster compressor, with the targets of its specification:
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
-- Unit layouts at the RTL that ships: the index, admission and the matcher changed with the reader's catch-up cycle
-  and its two-cycle walk on one bank, and their unit layouts (`make pnr`) were not run again, because the flat
-  layout of the whole block has to run alone. The flat layout (`make pnr-top`) times them with the rest of the block
-  through global routing, with no detailed routing and no DRC count.
+- Unit layouts at the RTL that ships: the matcher, release and the scrubber changed with held crossings, and their
+  unit layouts (`make pnr`) and the flat layout of the whole block (`make pnr-top`) were not run again. The index and
+  admission were laid out again at the RTL that ships.
 
-Apart from the copies cut or crossings lost at the slot deadline, none of these issues loses or corrupts a delivered
-record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
+None of these issues loses or corrupts a delivered record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
 its truncation bit.
 
 Known issues of the cluster compressor:
