@@ -619,19 +619,19 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        ``entry_release``.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 104 s
+     - 185 s
    * - ``entry_scrub_cycle``
      - The same cycle with the walkers of ``entry_scrub``, with a link
        write-back of the entry's word while it is listed.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 121 s
+     - 206 s
    * - ``entry_hold_cycle``
      - One entry is appended and read, its crossing is held, and the held
        return splices it, within the depth of ``entry_release``.
      - smtbmc yices
      - cover reached at step 49, within depth 50
-     - 223 s
+     - 194 s
    * - ``scrub_writeback``
      - A write-back of the data or link scrub pipeline never changes the
        value stored in its word.
