@@ -938,7 +938,9 @@ The following is not reached by any depth of the entry proofs:
   needs the write pointer to come round the 32 slots (256 cycles),
 - an upset in a slot word kept by the reader.
 
-These are checked in simulation only, by ``khb_entry_checker``.
+These are checked in simulation only, by ``khb_entry_checker``. Walks of
+held lists occur in the top-level cases ``deadline_stress`` and
+``descriptors_long_stall`` of the default build.
 
 Walkers and upsets
 ^^^^^^^^^^^^^^^^^^
