@@ -3,7 +3,8 @@ module khb_matcher_checker
 #(
     localparam int RUN_POINTER_W = RUN_INDEX_W + 1,
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
-    localparam int USE_W = 3
+    localparam int USE_W = 3,
+    localparam int CAP_CODE_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,10 @@ module khb_matcher_checker
     input logic queue_uncorrectable,
     input logic [NUM_RUNS-1:0][USE_W-1:0] run_use,
     input logic [NUM_RUNS-1:0] run_decrement,
+    input logic create,
+    input logic [RUN_INDEX_W-1:0] create_first_run,
+    input logic [WINDOW_W-1:0] create_window_less_one,
+    input logic [NUM_RUNS-1:0][CAP_CODE_W-1:0] run_cap_code,
     input logic [RUN_POINTER_W-1:0] run_head,
     input logic [RUN_POINTER_W-1:0] run_tail,
     input logic [RUN_POINTER_W-1:0] copy_run,
@@ -192,6 +197,41 @@ module khb_matcher_checker
       RUN_POINTER_W'(copy_run - run_tail) <= RUN_POINTER_W'(run_head - run_tail) &&
       RUN_POINTER_W'(fetch_run - copy_run) <= RUN_POINTER_W'(run_head - copy_run));
 
+  // every event fits the event buffer with the caps of all its runs
+  localparam int CAP_SUM_W = EVENT_COUNT_W + 2;
+
+  logic created;
+  logic [RUN_INDEX_W-1:0] created_first_run;
+  logic [WINDOW_W-1:0] created_window_less_one;
+  logic [CAP_SUM_W-1:0] created_cap_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      created <= 1'b0;
+    end else begin
+      created <= create;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    created_first_run <= create_first_run;
+    created_window_less_one <= create_window_less_one;
+  end
+
+  always_comb begin
+    created_cap_sum = '0;
+    for (int offset = 0; offset < WINDOW_MAX; offset++) begin
+      if (WINDOW_W'(offset) <= created_window_less_one) begin
+        created_cap_sum += CAP_SUM_W'(EVENT_BUFFER_DEPTH) >>
+            run_cap_code[created_first_run+RUN_INDEX_W'(offset)];
+      end
+    end
+  end
+
+  event_caps_fit_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      created |-> created_cap_sum <= CAP_SUM_W'(EVENT_BUFFER_DEPTH));
+
   buffer_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       buffer_used <= BUFFER_POINTER_W'(EVENT_BUFFER_DEPTH) &&
@@ -272,4 +312,7 @@ module khb_matcher_checker
 
 endmodule
 
-bind khb_trigger_matcher khb_matcher_checker u_checker (.*);
+bind khb_trigger_matcher khb_matcher_checker u_checker (
+    .*,
+    .create_window_less_one(skid[0].window_less_one)
+);

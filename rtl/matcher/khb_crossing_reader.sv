@@ -6,7 +6,8 @@ module khb_crossing_reader
     localparam int EVENT_DATA_W = 1 + COLUMN_W + RECORD_W,
     localparam int EVENT_CODE_W = EVENT_DATA_W + secded_check_width(EVENT_DATA_W),
     localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1,
-    localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W)
+    localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W),
+    localparam int CAP_CODE_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,10 +20,10 @@ module khb_crossing_reader
     input logic [RUN_INDEX_W-1:0] copy_index,
     output logic [RUN_POINTER_W-1:0] fetch_run,
     input logic [CROSSING_W-1:0] fetch_crossing,
-    input logic [WINDOW_W-1:0] fetch_window_less_one,
+    input logic [CAP_CODE_W-1:0] fetch_cap_code,
     output logic [RUN_INDEX_W-1:0] stage_index,
     input logic [CROSSING_W-1:0] stage_crossing,
-    input logic [WINDOW_W-1:0] stage_window_less_one,
+    input logic [CAP_CODE_W-1:0] stage_cap_code,
     output logic run_done,
     output logic [BUFFER_POINTER_W-1:0] run_start,
     output logic [BUFFER_POINTER_W-1:0] next_run_start,
@@ -99,12 +100,12 @@ module khb_crossing_reader
   logic fetch_waiting;
   logic fetch_known;
   logic [CROSSING_W-1:0] fetch_slot;
-  logic [WINDOW_W-1:0] fetch_window;
+  logic [CAP_CODE_W-1:0] fetch_slot_cap_code;
   logic [CROSSING_W-1:0] fetch_offset;
   logic [CROSSING_W-1:0] closed_offset;
   logic fetch_granted;
   logic [CROSSING_W-1:0] request_crossing;
-  logic [WINDOW_W-1:0] request_window;
+  logic [CAP_CODE_W-1:0] request_cap_code;
   logic slot_arrives;
 
   // The run table lookup is registered to keep its 128-way mux out of the index grant path.
@@ -118,8 +119,8 @@ module khb_crossing_reader
   end
 
   always_ff @(posedge clk) begin
-    fetch_slot   <= fetch_crossing;
-    fetch_window <= fetch_window_less_one;
+    fetch_slot <= fetch_crossing;
+    fetch_slot_cap_code <= fetch_cap_code;
   end
 
   assign fetch_offset = crossing_offset(fetch_slot, expiry_ptr);
@@ -148,7 +149,7 @@ module khb_crossing_reader
   always_ff @(posedge clk) begin
     if (fetch_granted) begin
       request_crossing <= fetch_slot;
-      request_window   <= fetch_window;
+      request_cap_code <= fetch_slot_cap_code;
     end
   end
 
@@ -197,7 +198,7 @@ module khb_crossing_reader
   logic stage_free;
   logic bypass;
   logic [CROSSING_W-1:0] store_crossing;
-  logic [WINDOW_W-1:0] store_window;
+  logic [CAP_CODE_W-1:0] store_cap_code;
 
   assign stored = RUN_POINTER_W'(fetch_run - stage_run) > RUN_POINTER_W'(fetch_waiting);
   assign stage_free = !slot_valid || slot_load;
@@ -235,7 +236,7 @@ module khb_crossing_reader
   always_ff @(posedge clk) begin
     if (store_read) begin
       store_crossing <= stage_crossing;
-      store_window   <= stage_window_less_one;
+      store_cap_code <= stage_cap_code;
     end
   end
 
@@ -276,7 +277,7 @@ module khb_crossing_reader
 
   // staged slot of the next run to walk
   logic [CROSSING_W-1:0] slot_crossing;
-  logic [WINDOW_W-1:0] slot_window_less_one;
+  logic [CAP_CODE_W-1:0] slot_cap_code;
   slot_t slot_data;
   slot_select_t slot_uncorrectable;
 
@@ -293,12 +294,12 @@ module khb_crossing_reader
   always_ff @(posedge clk) begin
     if (store_pending) begin
       slot_crossing <= store_crossing;
-      slot_window_less_one <= store_window;
+      slot_cap_code <= store_cap_code;
       slot_data <= kept_data;
       slot_uncorrectable <= kept_flag | kept_uncorrectable;
     end else if (bypass) begin
       slot_crossing <= request_crossing;
-      slot_window_less_one <= request_window;
+      slot_cap_code <= request_cap_code;
       slot_data <= index_read_data;
       slot_uncorrectable <= index_read_uncorrectable;
     end
@@ -327,16 +328,17 @@ module khb_crossing_reader
   read_tag_t pipe1;
   read_tag_t pipe2;
 
-  // A held run can end only once the previous held return has been taken, so a drain waits
-  // while one is offered. The next run issues nothing meanwhile, because its responses would
-  // land in the results of the waiting run.
+  // A held run ends only once the previous held return has been taken. The next run issues
+  // nothing while any run drains with a return offered, because a hold can still be taken in
+  // the last cycle of the drain, and the responses of the next run would then land in the
+  // results of the waiting run.
   logic issue_paused;
 
   assign issue_paused = drain_valid && held_valid;
   assign issue_idle = issue_remaining == '0;
   assign issue_retire = issue_valid && issue_idle && (!drain_valid || drain_finish);
   assign slot_load = slot_valid && (!issue_valid || issue_retire);
-  assign drain_finish = drain_valid && !held_valid &&
+  assign drain_finish = drain_valid && !(finish_held && held_valid) &&
       !(pipe1.valid && pipe1.parity == drain_parity) &&
       !(pipe2.valid && pipe2.parity == drain_parity);
 
@@ -415,16 +417,9 @@ module khb_crossing_reader
     end
   end
 
-  // cap of a run
   logic [CAP_W-1:0] slot_cap;
 
-  always_comb begin
-    case (slot_window_less_one)
-      2'd0: slot_cap = CAP_W'(EVENT_BUFFER_DEPTH);
-      2'd1: slot_cap = CAP_W'(EVENT_BUFFER_DEPTH / 2);
-      default: slot_cap = CAP_W'(EVENT_BUFFER_DEPTH / 4);
-    endcase
-  end
+  assign slot_cap = CAP_W'(EVENT_BUFFER_DEPTH) >> slot_cap_code;
 
   run_info_t slot_info;
 

@@ -3,7 +3,8 @@ module khb_run_table
 #(
     localparam int RUN_POINTER_W = RUN_INDEX_W + 1,
     localparam int BUFFER_POINTER_W = EVENT_INDEX_W + 1,
-    localparam int USE_W = 3
+    localparam int USE_W = 3,
+    localparam int CAP_CODE_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +25,10 @@ module khb_run_table
     // crossing reader
     input logic [RUN_INDEX_W-1:0] fetch_index,
     output logic [CROSSING_W-1:0] fetch_crossing,
-    output logic [WINDOW_W-1:0] fetch_window_less_one,
+    output logic [CAP_CODE_W-1:0] fetch_cap_code,
     input logic [RUN_INDEX_W-1:0] stage_index,
     output logic [CROSSING_W-1:0] stage_crossing,
-    output logic [WINDOW_W-1:0] stage_window_less_one,
+    output logic [CAP_CODE_W-1:0] stage_cap_code,
     input logic run_done,
     input logic [BUFFER_POINTER_W-1:0] run_start,
     input logic [BUFFER_POINTER_W-1:0] next_run_start,
@@ -46,14 +47,17 @@ module khb_run_table
     output logic [RUN_POINTER_W-1:0] run_head,
     output logic [RUN_POINTER_W-1:0] run_tail,
     output logic [NUM_RUNS-1:0][USE_W-1:0] run_use,
-    output logic [NUM_RUNS-1:0] run_decrement
+    output logic [NUM_RUNS-1:0] run_decrement,
+    output logic [NUM_RUNS-1:0][CAP_CODE_W-1:0] run_cap_code
 );
 
   localparam logic [CROSSING_W-1:0] STALE_MIN = CROSSING_W'(8);
   localparam logic [CROSSING_W-1:0] STALE_MAX = CROSSING_W'(NUM_SLOTS / 2);
+  localparam int CAP_CODES = 6;
+  localparam int RECENT_RUNS = WINDOW_MAX - 1;
+  localparam int CAP_SUM_W = EVENT_COUNT_W + 2;
 
   logic [CROSSING_W-1:0] run_crossing[NUM_RUNS];
-  logic [WINDOW_W-1:0] run_window_less_one[NUM_RUNS];
   logic [BUFFER_POINTER_W-1:0] run_start_table[NUM_RUNS];
 
   // newest covered crossing, always the crossing of the newest run
@@ -99,6 +103,63 @@ module khb_run_table
     end
   end
 
+  // A run cap is 256 >> code. New runs take the largest cap within 256 / W at which the whole
+  // event still fits the event buffer, because a walk waits for space that only the oldest event
+  // can free.
+  logic [RECENT_RUNS-1:0][CAP_CODE_W-1:0] recent_cap_code;
+  logic [RECENT_RUNS-1:0][CAP_CODE_W-1:0] recent_cap_next;
+  logic [CAP_CODE_W-1:0] window_cap_code;
+  logic [CAP_SUM_W-1:0] shared_cap_sum;
+  logic [CAP_CODE_W-1:0] create_cap_code;
+
+  always_comb begin
+    case (create_window_less_one)
+      2'd0: window_cap_code = CAP_CODE_W'(0);
+      2'd1: window_cap_code = CAP_CODE_W'(1);
+      default: window_cap_code = CAP_CODE_W'(2);
+    endcase
+  end
+
+  // shared runs are the newest ones whenever a trigger creates any
+  always_comb begin
+    shared_cap_sum = '0;
+    for (int run = 0; run < RECENT_RUNS; run++) begin
+      if ((WINDOW_W + 1)'(run) < existing_count) begin
+        shared_cap_sum += CAP_SUM_W'(EVENT_BUFFER_DEPTH) >> recent_cap_code[run];
+      end
+    end
+  end
+
+  always_comb begin
+    create_cap_code = CAP_CODE_W'(CAP_CODES - 1);
+    for (int code = CAP_CODES - 1; code >= 0; code--) begin
+      if (CAP_CODE_W'(code) >= window_cap_code && shared_cap_sum +
+          (CAP_SUM_W'(new_count) << (EVENT_INDEX_W - code)) <= CAP_SUM_W'(EVENT_BUFFER_DEPTH)) begin
+        create_cap_code = CAP_CODE_W'(code);
+      end
+    end
+  end
+
+  // newest first
+  always_comb begin
+    for (int run = 0; run < RECENT_RUNS; run++) begin
+      recent_cap_next[run] = create_cap_code;
+      for (int older = 0; older < run; older++) begin
+        if (new_count == (WINDOW_W + 1)'(run - older)) begin
+          recent_cap_next[run] = recent_cap_code[older];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_cap_code <= '0;
+    end else if (create_taken && new_count != '0) begin
+      recent_cap_code <= recent_cap_next;
+    end
+  end
+
   // freeing the oldest run
   logic [RUN_INDEX_W-1:0] tail_index;
   logic [CROSSING_W-1:0] tail_crossing;
@@ -130,7 +191,7 @@ module khb_run_table
       if (create_taken && offset >= RUN_INDEX_W'(existing_count) &&
           offset < RUN_INDEX_W'(create_window)) begin
         run_crossing[index] <= window_crossing[offset[WINDOW_W-1:0]];
-        run_window_less_one[index] <= create_window_less_one;
+        run_cap_code[index] <= create_cap_code;
       end
     end
   end
@@ -203,9 +264,9 @@ module khb_run_table
 
   // lookups
   assign fetch_crossing = run_crossing[fetch_index];
-  assign fetch_window_less_one = run_window_less_one[fetch_index];
+  assign fetch_cap_code = run_cap_code[fetch_index];
   assign stage_crossing = run_crossing[stage_index];
-  assign stage_window_less_one = run_window_less_one[stage_index];
+  assign stage_cap_code = run_cap_code[stage_index];
   assign gate_crossing = run_crossing[gate_index];
   assign start_value = run_start_table[start_run];
 

@@ -31,6 +31,7 @@ module khb_trigger_matcher
   localparam int RUN_DATA_W = EVENT_COUNT_W + NUM_COLUMNS + 1;
   localparam int RUN_CODE_W = RUN_DATA_W + secded_check_width(RUN_DATA_W);
   localparam int USE_W = 3;
+  localparam int CAP_CODE_W = 3;
   localparam int SKID_DEPTH = 2;
 
   // timebase
@@ -150,14 +151,14 @@ module khb_trigger_matcher
   // run descriptors
   logic [RUN_POINTER_W-1:0] fetch_run;
   logic [CROSSING_W-1:0] fetch_crossing;
-  logic [WINDOW_W-1:0] fetch_window_less_one;
+  logic [CAP_CODE_W-1:0] fetch_cap_code;
   logic run_done;
   logic [BUFFER_POINTER_W-1:0] run_start;
   logic [BUFFER_POINTER_W-1:0] next_run_start;
   logic [RUN_POINTER_W-1:0] copy_run;
   logic [RUN_INDEX_W-1:0] stage_index;
   logic [CROSSING_W-1:0] stage_crossing;
-  logic [WINDOW_W-1:0] stage_window_less_one;
+  logic [CAP_CODE_W-1:0] stage_cap_code;
   logic [RUN_POINTER_W-1:0] gate_run;
   logic [CROSSING_W-1:0] gate_crossing;
   logic [BUFFER_POINTER_W-1:0] buffer_tail;
@@ -171,6 +172,7 @@ module khb_trigger_matcher
   logic [RUN_POINTER_W-1:0] run_tail;
   logic [NUM_RUNS-1:0][USE_W-1:0] run_use;
   logic [NUM_RUNS-1:0] run_decrement;
+  logic [NUM_RUNS-1:0][CAP_CODE_W-1:0] run_cap_code;
 
   khb_run_table u_run_table (
       .clk(clk),
@@ -186,10 +188,10 @@ module khb_trigger_matcher
       .hold_crossing(skid_crossing),
       .fetch_index(fetch_run[RUN_INDEX_W-1:0]),
       .fetch_crossing(fetch_crossing),
-      .fetch_window_less_one(fetch_window_less_one),
+      .fetch_cap_code(fetch_cap_code),
       .stage_index(stage_index),
       .stage_crossing(stage_crossing),
-      .stage_window_less_one(stage_window_less_one),
+      .stage_cap_code(stage_cap_code),
       .run_done(run_done),
       .run_start(run_start),
       .next_run_start(next_run_start),
@@ -205,7 +207,8 @@ module khb_trigger_matcher
       .run_head(run_head),
       .run_tail(run_tail),
       .run_use(run_use),
-      .run_decrement(run_decrement)
+      .run_decrement(run_decrement),
+      .run_cap_code(run_cap_code)
   );
 
   // trigger queue
@@ -299,10 +302,10 @@ module khb_trigger_matcher
       .copy_index(copy_run[RUN_INDEX_W-1:0]),
       .fetch_run(fetch_run),
       .fetch_crossing(fetch_crossing),
-      .fetch_window_less_one(fetch_window_less_one),
+      .fetch_cap_code(fetch_cap_code),
       .stage_index(stage_index),
       .stage_crossing(stage_crossing),
-      .stage_window_less_one(stage_window_less_one),
+      .stage_cap_code(stage_cap_code),
       .run_done(run_done),
       .run_start(run_start),
       .next_run_start(next_run_start),

@@ -26,8 +26,28 @@ COUNT_LSB = NUM_COLUMNS
 LIST_LSB = COUNT_LSB + NUM_COLUMNS * SLOT_COUNT_W
 
 
-def run_cap(window):
-    return {1: 256, 2: 128, 3: 64, 4: 64}[window]
+RUN_CAPS = (256, 128, 64, 32, 16, 8)
+
+
+def run_caps(triggers):
+    """Cap of every covered crossing, given by the first trigger that covers it."""
+    caps = {}
+    for trigger in triggers:
+        window = range(trigger.crossing, trigger.crossing + trigger.window)
+        new = [absolute for absolute in window if absolute not in caps]
+        if not new:
+            continue
+        shared = sum(caps[absolute] for absolute in window if absolute in caps)
+        fitting = [
+            cap
+            for cap in RUN_CAPS
+            if cap * trigger.window <= EVENT_BUFFER_DEPTH and shared + cap * len(new) <= EVENT_BUFFER_DEPTH
+        ]
+        if not fitting:
+            raise AssertionError(f"no run cap lets the event of tag {trigger.tag} fit the event buffer")
+        for absolute in new:
+            caps[absolute] = fitting[0]
+    return caps
 
 
 def field(value, lsb, width):
@@ -157,10 +177,7 @@ class EventChecker:
         self.crossings = crossings
         self.triggers = triggers
         self.copies = {}
-        self.caps = {}
-        for trigger in triggers:
-            for absolute in range(trigger.crossing, trigger.crossing + trigger.window):
-                self.caps.setdefault(absolute, set()).add(run_cap(trigger.window))
+        self.caps = run_caps(triggers)
 
     def check_event(self, trigger):
         words = trigger.words
@@ -227,11 +244,11 @@ class EventChecker:
                             f"expected one of {sorted(allowed)}"
                         )
             else:
-                allowed = {min(len(crossing.records), cap) for cap in self.caps[absolute]}
-                if len(kept) not in allowed:
+                expected = min(len(crossing.records), self.caps[absolute])
+                if len(kept) != expected:
                     raise AssertionError(
                         f"{where}: crossing {crossing.slot} gave {len(kept)} of {len(crossing.records)} records, "
-                        f"expected one of {sorted(allowed)}"
+                        f"expected {expected} under a cap of {self.caps[absolute]}"
                     )
             for record in missing:
                 truncated |= 1 << record.column
