@@ -38,6 +38,9 @@ EXTRA_SEED = int(os.environ.get("KHB_EXTRA_SEED", "0"))
 PHASES = 8
 SETTLE_PHASE = 5
 ADMISSION_PHASES = (7, 0, 1, 2, 3, 4)
+RETURN_PHASE = 3
+# a return waits for a release that started in any of the five phases before its own
+RETURN_AFTER_START = 6
 RESPONSE_DELAY = 2
 RELEASE_TO_ADVANCE = 4
 QUEUE_FREE_DELAY = 4
@@ -106,6 +109,8 @@ class MatcherBench:
         self.bank_pending = [{} for _ in range(NUM_BANKS)]
         self.bank_reads = {}
         self.release_busy = None
+        self.release_start = -RETURN_AFTER_START
+        self.return_start = -1
         self.held = deque()
         self.holds = 0
         self.held_returns = 0
@@ -276,7 +281,13 @@ class MatcherBench:
         admission_busy = phase in ADMISSION_PHASES and self.rng.random() < self.admission_busy_probability
         release = False
         hold = False
-        if self.release_busy is None and not admission_busy and phase in ADMISSION_PHASES + (SETTLE_PHASE,):
+        returning = self.return_start == self.cycle - 1
+        if (
+            self.release_busy is None
+            and not admission_busy
+            and not returning
+            and phase in ADMISSION_PHASES + (SETTLE_PHASE,)
+        ):
             candidate = time.expiry
             settled = candidate in self.passed and self.cycle >= self.passed[candidate] + SETTLE_PHASE
             if candidate < time.trigger and settled and gate_crossing == candidate % NUM_SLOTS:
@@ -288,10 +299,11 @@ class MatcherBench:
         reader_grant = phase == 6 or (not admission_busy and not release and not hold)
         dut.index_read_grant.value = int(reader_grant)
 
-        # a held crossing is returned in a cycle without a release
+        # a held crossing is returned in phase 3, away from the usage groups of any release
         offered = self.signal("held_valid")
         held_ready = 0
-        if offered and self.release_busy is None and not release and not hold:
+        quiet = self.cycle - self.release_start >= RETURN_AFTER_START and not release and not hold
+        if offered and phase == RETURN_PHASE and quiet:
             held_ready = int(self.rng.random() < self.held_ready_probability)
         dut.held_ready.value = held_ready
 
@@ -338,8 +350,11 @@ class MatcherBench:
 
         await ReadOnly()
 
+        if held_ready:
+            self.return_start = self.cycle
         if release or hold:
             self.release_busy = self.cycle
+            self.release_start = self.cycle
             if release:
                 self.release_crossing(time.expiry)
             else:
@@ -522,10 +537,12 @@ class MatcherBench:
 
     async def drain(self, limit=20000):
         for _ in range(limit):
-            if self.current_event == len(self.triggers) and not self.scheduled_triggers:
+            if self.current_event == len(self.triggers) and not self.scheduled_triggers and not self.held:
                 break
             await self.step()
         else:
+            if self.current_event == len(self.triggers):
+                raise MatcherError(f"{len(self.held)} held crossings not returned after {limit} cycles")
             raise MatcherError(
                 f"{len(self.triggers) - self.current_event} events not sent after {limit} cycles "
                 f"(event {self.current_event} has {len(self.triggers[self.current_event].words)} words)"
@@ -659,6 +676,35 @@ async def run_caps(dut):
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
+async def window_change_caps(dut):
+    bench = MatcherBench(dut, 74)
+    await bench.start()
+    bench.ready = 1
+    await bench.until_steady()
+
+    # every crossing holds more records than any run can take
+    first = bench.time.write + 3
+    for absolute in range(first - 1, first + 4):
+        bench.plan[absolute] = (plan_records(260, bench.rng), 0)
+    bench.window = 2
+    bench.trigger_for(first - 1, 3, 1)
+    bench.trigger_for(first, 3, 2)
+    await bench.until_crossing(first + bench.time.latency)
+    bench.window = 4
+    await bench.until_crossing(first + 4 + bench.time.latency + 2)
+    await bench.drain()
+    checker = bench.finish()
+
+    # the second trigger shares a run of cap 128, so its three new runs get 32
+    caps = [checker.caps[absolute] for absolute in range(first - 1, first + 4)]
+    if caps != [128, 128, 32, 32, 32]:
+        raise MatcherError(f"model caps {caps}, expected [128, 128, 32, 32, 32]")
+    counts = [parse_summary(trigger.words[1])["record_count"] for trigger in bench.triggers]
+    if [trigger.window for trigger in bench.triggers] != [2, 4] or counts != [256, 224]:
+        raise MatcherError(f"events of {counts} records, expected 256 and 224")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def lost_triggers(dut):
     bench = MatcherBench(dut, 54)
     bench.default_records = (1, 3)
@@ -782,6 +828,53 @@ async def one_bank_latency_500(dut):
     if summary["record_count"] != listed or summary["truncated"]:
         raise MatcherError(f"held copy gave summary {summary}, expected {listed} records")
     dut._log.info(f"{bench.holds} crossings held, output idle throughout")
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def held_offer_pending(dut):
+    latency = 500
+    bench = MatcherBench(dut, 75, latency=latency)
+    bench.default_records = (1, 4)
+    bench.held_ready_probability = 0.0
+    await bench.start()
+    bench.ready = 1
+    await bench.until_steady()
+
+    # a walk of 200 records on one bank outlives its slot, and its return is left offered
+    first = bench.time.write + 2
+    bench.plan[first] = (plan_records(200, bench.rng, banks=1), 0)
+    bench.window = 1
+    bench.trigger_for(first, 3, 1)
+    await bench.until_crossing(first + SLOT_DEADLINE + 8)
+    if not bench.crossings[first].held:
+        raise MatcherError("the long copy was not held at its deadline")
+    for _ in range(40 * PHASES):
+        if bench.signal("held_valid"):
+            break
+        await bench.step()
+    else:
+        raise MatcherError("no held return offered after the long copy")
+
+    # later crossings are copied and sent while the return waits
+    later = bench.time.trigger + 2
+    for index in range(4):
+        bench.trigger_for(later + 2 * index, 3, 10 + index)
+    for _ in range(60 * PHASES):
+        if not bench.scheduled_triggers and bench.current_event == len(bench.triggers):
+            break
+        await bench.step()
+    else:
+        raise MatcherError(f"{len(bench.triggers) - bench.current_event} events stuck behind the held return")
+    if not bench.signal("held_valid") or bench.held_returns:
+        raise MatcherError("the held return was withdrawn")
+    if any(bench.crossings[trigger.crossing].held for trigger in bench.triggers[1:]):
+        raise MatcherError("a later crossing was held while the return waited")
+
+    bench.held_ready_probability = 1.0
+    await bench.drain()
+    bench.finish()
+    if len(bench.triggers) != 5 or bench.held_returns != bench.holds:
+        raise MatcherError(f"{len(bench.triggers)} events, {bench.holds} held and {bench.held_returns} returned")
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
