@@ -328,10 +328,10 @@ module khb_crossing_reader
   read_tag_t pipe1;
   read_tag_t pipe2;
 
-  // A held run ends only once the previous held return has been taken. The next run issues
-  // nothing while any run drains with a return offered, because a hold can still be taken in
-  // the last cycle of the drain, and the responses of the next run would then land in the
-  // results of the waiting run.
+  // A held run ends only once the previous held return has been taken. While a return is
+  // offered, the next run issues nothing during any drain, because a hold taken in the last
+  // cycle of that drain makes it wait, and the responses of the next run would then land in
+  // its results.
   logic issue_paused;
 
   assign issue_paused = drain_valid && held_valid;
