@@ -13,11 +13,14 @@ module khb_release_checker
     input logic expiry_advance,
     input logic [CROSSING_W-1:0] expiry_ptr,
     input logic [CROSSING_W-1:0] trigger_ptr,
+    input logic [PHASE_W-1:0] phase,
+    input logic settle,
     input logic usage_valid,
     input logic [RELEASE_GROUP_W-1:0] usage_group,
     input slot_t read_data,
     input slot_select_t read_uncorrectable,
     input logic [NUM_BANKS-1:0] splice_valid,
+    input logic [NUM_BANKS-1:0] splice_ready,
     input logic audit_clear,
     input logic [CROSSING_W-1:0] audit_slot,
     input logic audit_lost,
@@ -57,11 +60,13 @@ module khb_release_checker
     end
   end
 
-  localparam int DEPTH = 3;
+  localparam int DEPTH = 5;
   localparam logic [RELEASE_GROUP_W-1:0] LAST_GROUP = RELEASE_GROUP_W'(RELEASE_GROUPS - 1);
+  localparam logic [PHASE_W-1:0] RETURN_PHASE = PHASE_W'(3);
 
   logic [DEPTH-1:0] started;
-  logic [DEPTH-1:0] held_started;
+  logic [2:0] held_started;
+  logic [1:0] returned;
   logic return_before;
   logic [2:0][CROSSING_W-1:0] slot_history;
   logic usage_before;
@@ -75,21 +80,23 @@ module khb_release_checker
     running <= rst_n;
   end
 
-  // history of granted reads
+  // history of granted reads and held returns
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started <= '0;
       held_started <= '0;
-      return_before <= 1'b0;
+      returned <= '0;
     end else begin
       started <= {started[DEPTH-2:0], start};
-      held_started <= {held_started[DEPTH-2:0], hold_taken};
-      return_before <= held_ready;
+      held_started <= {held_started[1:0], hold_taken};
+      returned <= {returned[0], held_ready};
     end
     slot_history <= {slot_history[1:0], read_slot};
     usage_before <= usage_valid;
     next_group   <= usage_group + 1'b1;
   end
+
+  assign return_before = returned[0];
 
   // read, clear and advance of one release
   read_data_on_time :
@@ -137,12 +144,11 @@ module khb_release_checker
   // what the audit sees of a release
   logic unused_read;
 
-  assign unused_read = ^{read_data.drop_mask, read_uncorrectable.list, read_uncorrectable.drop_mask};
+  assign unused_read = ^{read_data.drop_mask, read_uncorrectable.drop_mask};
 
   logic read_lost;
   logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] read_lists;
   column_counts_t loaded_counts;
-  logic [NUM_BANKS-1:0][LIST_COUNT_W-1:0] loaded_lists;
 
   always_ff @(posedge clk) begin
     if (data_stage) begin
@@ -155,13 +161,6 @@ module khb_release_checker
       loaded_counts <= read_data.column_count;
     end else if (held_ready) begin
       loaded_counts <= held_counts;
-    end
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (data_stage) begin
-        loaded_lists[bank] <= read_data.list[bank].count;
-      end else if (held_ready) begin
-        loaded_lists[bank] <= held_list[bank].count;
-      end
     end
   end
 
@@ -185,11 +184,81 @@ module khb_release_checker
       return_valid |->
       return_amount == loaded_counts[int'(return_group)*RELEASE_GROUP+:RELEASE_GROUP]);
 
+  // lists waiting for their splice, one of a release and one of a held return per bank
+  logic  [NUM_BANKS-1:0] release_load;
+  logic  [NUM_BANKS-1:0] return_load;
+  logic  [NUM_BANKS-1:0] release_waiting;
+  logic  [NUM_BANKS-1:0] return_waiting;
+  list_t [NUM_BANKS-1:0] release_kept;
+  list_t [NUM_BANKS-1:0] return_kept;
+  logic  [NUM_BANKS-1:0] release_taken;
+  logic  [NUM_BANKS-1:0] return_taken;
+  logic  [NUM_BANKS-1:0] offer_before;
+  list_t [NUM_BANKS-1:0] offered_list;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      release_load[bank] = data_stage && !held_started[1] && !read_uncorrectable.list[bank] &&
+          !bank_quarantined[bank] && read_data.list[bank].count != '0;
+      return_load[bank] = held_ready && !held_list_bad[bank] && !bank_quarantined[bank] &&
+          held_list[bank].count != '0;
+      release_taken[bank] = splice_valid[bank] && splice_ready[bank] && release_waiting[bank] &&
+          splice_list[bank] == release_kept[bank];
+      return_taken[bank] = splice_valid[bank] && splice_ready[bank] && return_waiting[bank] &&
+          !release_taken[bank] && splice_list[bank] == return_kept[bank];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_waiting <= '0;
+      return_waiting  <= '0;
+    end else begin
+      release_waiting <= release_load | (release_waiting & ~release_taken);
+      return_waiting  <= return_load | (return_waiting & ~return_taken);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (release_load[bank]) begin
+        release_kept[bank] <= read_data.list[bank];
+      end
+      if (return_load[bank]) begin
+        return_kept[bank] <= held_list[bank];
+      end
+    end
+    offer_before <= splice_valid & ~splice_ready;
+    offered_list <= splice_list;
+  end
+
+  splice_offers_waiting_lists :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      splice_valid == (release_waiting | return_waiting));
+
+  splice_coming_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      splice_coming == (release_waiting | return_waiting | release_load | return_load));
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    splice_of_waiting_list :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        splice_valid[bank] && splice_ready[bank] |-> release_taken[bank] || return_taken[bank]);
+
+    splice_offer_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
+        offer_before[bank] |-> splice_valid[bank] && splice_list[bank] == offered_list[bank]);
+
+    release_list_not_overwritten :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        release_load[bank] |-> !release_waiting[bank]);
+
+    return_list_not_overwritten :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        return_load[bank] |-> !return_waiting[bank]);
+
     splice_count_while_waiting :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        audit_splice_count[bank] != '0 |->
-        splice_valid[bank] && audit_splice_count[bank] == loaded_lists[bank]);
+        audit_splice_count[bank] ==
+        (release_waiting[bank] ? release_kept[bank].count : '0) +
+        (return_waiting[bank] ? return_kept[bank].count : '0));
   end
 
   // holds
@@ -205,10 +274,6 @@ module khb_release_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start |-> hold_taken == !(gate_ready && gate_for_expiry));
 
-  hold_splices_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      held_started != '0 |-> splice_valid == '0 && splice_coming == '0);
-
   hold_returns_no_usage :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       held_started[1] |-> !release_valid);
@@ -219,7 +284,6 @@ module khb_release_checker
 
   // held returns
   logic [RUN_INDEX_W:0] held_total;
-  logic usage_in_flight;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,8 +292,6 @@ module khb_release_checker
       held_total <= held_total + (RUN_INDEX_W + 1)'(hold_taken) - (RUN_INDEX_W + 1)'(held_ready);
     end
   end
-
-  assign usage_in_flight = usage_valid && usage_group != LAST_GROUP;
 
   held_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_count == held_total);
@@ -241,58 +303,70 @@ module khb_release_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       held_ready |-> held_valid && ready && held_total != '0);
 
-  held_return_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      held_ready |-> !read_request && !start && started == '0 && !return_before &&
-      splice_valid == '0 && !usage_in_flight);
-
-  held_return_not_kept_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      held_valid && ready && !read_request && started == '0 && !return_before &&
-      splice_valid == '0 && !usage_in_flight |-> held_ready);
-
-  list_t [NUM_BANKS-1:0] returned_lists;
-  logic [NUM_BANKS-1:0] returned_spliced;
   logic returned_counts_bad;
-  logic [NUM_BANKS-1:0] coming_before;
-  logic splice_loaded_before;
 
   always_ff @(posedge clk) begin
     if (held_ready) begin
-      returned_lists <= held_list;
       returned_counts_bad <= held_counts_bad;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        returned_spliced[bank] <= !held_list_bad[bank] && !bank_quarantined[bank] &&
-            held_list[bank].count != '0;
-      end
     end
-    coming_before <= splice_coming;
-    splice_loaded_before <= (data_stage && !held_started[1]) || held_ready;
   end
 
   held_return_usage :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       return_before |-> return_valid == !returned_counts_bad && return_group == '0);
 
-  held_return_splices_offered :
+  // A release that starts in cycle g returns its usage in g+3 to g+6 and a return in cycle h
+  // in h+1 to h+4, so no release may start from h-5 to h+1.
+  held_return_in_its_phase :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      return_before |-> splice_valid == returned_spliced);
+      held_ready |-> phase == RETURN_PHASE);
 
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_returned
-    held_return_list :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        return_before && splice_valid[bank] |-> splice_list[bank] == returned_lists[bank]);
+  held_return_misses_release_usage :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_ready |-> !start && started == '0);
+
+  no_release_after_return :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) return_before |-> !start);
+
+  held_return_not_kept_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      held_valid && ready && phase == RETURN_PHASE && started == '0 |-> held_ready);
+
+  logic [CROSSING_W-1:0] settled_trigger;
+  logic closed;
+  logic due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled_trigger <= CROSSING_W'(NUM_SLOTS - 1);
+    end else if (settle) begin
+      settled_trigger <= trigger_ptr;
+    end
   end
 
-  splice_coming_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || !running)
-      splice_loaded_before |-> splice_valid == coming_before);
+  assign closed = expiry_ptr != (settle ? trigger_ptr : settled_trigger);
+  assign due = ready && closed && gate_for_expiry && (gate_ready || gate_hold) &&
+      started[2:0] == '0 && release_waiting == '0;
+
+  due_release_asks :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      due && !held_ready && !return_before |-> read_request);
+
+  settle_release_never_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) due && settle |-> start);
 
   hold_seen :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_taken);
 
   held_return_seen :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_ready);
+
+  settle_release_after_return :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) start && settle && returned[1]);
+
+  splices_wait_together :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (release_waiting & return_waiting) != '0);
 
 endmodule
 
@@ -309,11 +383,14 @@ bind khb_release khb_release_checker u_checker (
     .expiry_advance(time_bus.expiry_advance),
     .expiry_ptr(time_bus.expiry_ptr),
     .trigger_ptr(time_bus.trigger_ptr),
+    .phase(time_bus.phase),
+    .settle(time_bus.settle),
     .usage_valid(usage_active),
     .usage_group(usage_group),
     .read_data(index_bus.read_data),
     .read_uncorrectable(index_bus.read_uncorrectable),
-    .splice_valid(splice_pending),
+    .splice_valid(splice_valid),
+    .splice_ready(splice_ready),
     .audit_clear(audit_bus.release_clear),
     .audit_slot(audit_bus.release_slot),
     .audit_lost(audit_bus.release_lost),

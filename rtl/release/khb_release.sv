@@ -13,6 +13,7 @@ module khb_release
 );
 
   localparam logic [RELEASE_GROUP_W-1:0] LAST_GROUP = RELEASE_GROUP_W'(RELEASE_GROUPS - 1);
+  localparam logic [PHASE_W-1:0] RETURN_PHASE = PHASE_W'(3);
 
   logic [CROSSING_W-1:0] settled_trigger;
   logic [CROSSING_W-1:0] closed_limit;
@@ -33,6 +34,8 @@ module khb_release
   logic [CROSSING_W-1:0] clear_crossing;
 
   // held return
+  logic [1:0] start_older;
+  logic started_recently;
   logic return_stage;
   logic return_after;
   logic usage_busy;
@@ -45,15 +48,23 @@ module khb_release
   column_counts_t load_counts;
   logic load_counts_bad;
   list_t [NUM_BANKS-1:0] lists;
+  list_t [NUM_BANKS-1:0] return_lists;
   column_counts_t counts;
   logic counts_lost;
   logic [NUM_BANKS-1:0] splice_wanted;
+  logic [NUM_BANKS-1:0] return_wanted;
   logic [NUM_BANKS-1:0] quarantine_wanted;
 
-  // banks
+  // banks, with the splices of a release and of a held return kept apart
   logic [NUM_BANKS-1:0] bank_quarantined;
   logic [NUM_BANKS-1:0] splice_ready;
   logic [NUM_BANKS-1:0] splice_pending;
+  logic [NUM_BANKS-1:0] return_pending;
+  logic [NUM_BANKS-1:0] return_first;
+  logic [NUM_BANKS-1:0] return_offered;
+  logic [NUM_BANKS-1:0] splice_accepted;
+  logic [NUM_BANKS-1:0] return_accepted;
+  logic [NUM_BANKS-1:0] splice_valid;
   list_t [NUM_BANKS-1:0] splice_list;
   logic [NUM_BANKS-1:0] quarantine_pulse;
 
@@ -80,8 +91,10 @@ module khb_release
 
   // The expiry pointer moves with the clear write, so a new read waits for that stage and for
   // every splice of the previous release. Releases are then four cycles apart, which is also
-  // the length of one usage return. A held return counts as a release read two cycles before.
-  assign busy = read_wait || data_stage || clear_stage || return_after || (|splice_pending);
+  // the length of one usage return. A held return takes phase 3 and the phase after it, where
+  // a release would return its first group in the last cycle of the held return.
+  assign busy = read_wait || data_stage || clear_stage || return_stage || return_after ||
+      (|splice_pending);
 
   assign index_bus.read_request = due && !busy;
   assign index_bus.read_slot = time_bus.expiry_ptr;
@@ -107,6 +120,14 @@ module khb_release
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_older <= '0;
+    end else begin
+      start_older <= {start_older[0], clear_stage};
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (start) begin
       read_crossing <= time_bus.expiry_ptr;
     end
@@ -115,10 +136,15 @@ module khb_release
     end
   end
 
-  // The held return has no read latency, so it also waits until the usage groups of the
-  // previous release have gone out.
+  // A held return has no read, so its usage groups come two cycles ahead of those of a
+  // release started in the same cycle. It goes in phase 3 when no release started in the five
+  // cycles before, which leaves the settle phase to a release. It does not wait for a release
+  // due in phase 3, because a take in that cycle already counts the lists of the return as
+  // free entries and so decides whether release gets the index.
+  assign started_recently = read_wait || data_stage || clear_stage || (|start_older);
   assign usage_busy = usage_active && usage_group != LAST_GROUP;
-  assign return_stage = ready && gate_bus.held_valid && !due && !busy && !usage_busy;
+  assign return_stage = ready && gate_bus.held_valid && time_bus.phase == RETURN_PHASE &&
+      !started_recently;
   assign gate_bus.held_ready = return_stage;
 
   always_ff @(posedge clk) begin
@@ -145,42 +171,66 @@ module khb_release
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic spliced;
+      spliced = !load_lists_bad[bank] && !bank_quarantined[bank] && load_lists[bank].count != '0;
       quarantine_wanted[bank] = (data_stage || return_stage) && load_lists_bad[bank];
-      splice_wanted[bank] = load && !load_lists_bad[bank] && !bank_quarantined[bank] &&
-          load_lists[bank].count != '0;
+      splice_wanted[bank] = data_stage && !holding && spliced;
+      return_wanted[bank] = return_stage && spliced;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_stage || return_stage) begin
+    if (data_stage) begin
       lists <= load_lists;
+    end
+    if (return_stage) begin
+      return_lists <= load_lists;
+    end
+    if (data_stage || return_stage) begin
       counts <= load_counts;
       counts_lost <= load_counts_bad;
     end
   end
 
+  // A bank can hold a splice back for several cycles behind a run of appends, so the splices
+  // of a held return may still wait when the settle-phase release reads its slot. The older
+  // of the two goes first and keeps the port until the bank takes it.
+  assign return_offered  = return_pending & (return_first | ~splice_pending);
+  assign splice_accepted = splice_pending & ~return_offered & splice_ready;
+  assign return_accepted = return_offered & splice_ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       splice_pending   <= '0;
+      return_pending   <= '0;
+      return_first     <= '0;
       quarantine_pulse <= '0;
     end else begin
       quarantine_pulse <= quarantine_wanted;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (splice_wanted[bank]) begin
           splice_pending[bank] <= 1'b1;
-        end else if (splice_ready[bank]) begin
+          return_first[bank]   <= return_pending[bank] && !return_accepted[bank];
+        end else if (splice_accepted[bank]) begin
           splice_pending[bank] <= 1'b0;
+        end
+        if (return_wanted[bank]) begin
+          return_pending[bank] <= 1'b1;
+          return_first[bank]   <= !splice_pending[bank] || splice_accepted[bank];
+        end else if (return_accepted[bank]) begin
+          return_pending[bank] <= 1'b0;
         end
       end
     end
   end
 
-  assign splice_list = lists;
+  assign splice_valid = splice_pending | return_pending;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    assign splice_list[bank] = return_offered[bank] ? return_lists[bank] : lists[bank];
     assign bank_quarantined[bank] = bank_bus[bank].quarantined;
     assign splice_ready[bank] = bank_bus[bank].splice_ready;
-    assign bank_bus[bank].splice_valid = splice_pending[bank];
+    assign bank_bus[bank].splice_valid = splice_valid[bank];
     assign bank_bus[bank].splice_list = splice_list[bank];
     assign bank_bus[bank].release_quarantine = quarantine_pulse[bank];
   end
@@ -213,7 +263,7 @@ module khb_release
 
   // A decision can see the first usage group from a take in the load cycle, before the splice
   // is registered, so the banks of that slot count as coming from that cycle.
-  assign usage_bus.splice_coming = splice_pending | splice_wanted;
+  assign usage_bus.splice_coming = splice_pending | return_pending | splice_wanted | return_wanted;
 
   // Admission registers the return, so each group goes out one cycle ahead. The first group
   // comes straight from the read data or the held word.
@@ -242,9 +292,12 @@ module khb_release
   assign audit_bus.return_group  = usage_group;
   assign audit_bus.return_amount = applied_amount;
 
+  // Two lists of one bank wait together only behind appends, which take entries outside both,
+  // so their sum stays below the bank depth and fits the count.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_audit
     assign audit_bus.release_list_count[bank] = lists[bank].count;
-    assign audit_bus.splice_count[bank] = splice_pending[bank] ? lists[bank].count : '0;
+    assign audit_bus.splice_count[bank] = (splice_pending[bank] ? lists[bank].count : '0) +
+        (return_pending[bank] ? return_lists[bank].count : '0);
   end
 
 endmodule
