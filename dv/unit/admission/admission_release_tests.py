@@ -71,6 +71,7 @@ class ReleaseBench:
         self.next_trigger = None
         self.hooks = {}
         self.last_take = None
+        self.take_cycles = []
         self.started = False
         self.live_time = False
         self.last_decision = None
@@ -175,6 +176,7 @@ class ReleaseBench:
             self.takes[cycle + TAKE_TO_DECIDE] = (cycle, column, record, self.pointers_now())
             self.records.popleft()
             self.last_take = (cycle, self.offered_since, column)
+            self.take_cycles.append(cycle)
             self.offered_since = None
         elif offered and self.offered_since is not None and cycle - self.offered_since > WAIT_LIMIT:
             raise GapError(f"cycle {cycle}: record of column {offered[0]} offered for {WAIT_LIMIT} cycles")
@@ -530,6 +532,7 @@ HOLD_RECORDS = 24
 HELD_CROSSING = 2
 RETURN_LIMIT = 16
 RELEASE_BUSY = 4
+RETURN_PHASE = 3
 
 
 async def fill_crossings(bench, crossings, per_crossing):
@@ -601,8 +604,9 @@ async def hold_until_copy_ends(dut):
 async def held_return_behind_due_release(dut):
     """The held word is offered in the settle phase in which the release of the next crossing becomes due.
 
-    Both crossings after the held one must be released before the return starts, and the return must start
-    only once neither release is in progress.
+    Crossing 3 is released in that settle phase and crossing 4 four cycles later, in phase 1. The return
+    would meet the usage groups of the second release in the phase 3 that follows, so it must start in
+    phase 3 of the next crossing.
     """
     bench = ReleaseBench(dut, 65)
     held_records = await hold_one(bench, 5, blocked=(HELD_CROSSING + 1,))
@@ -617,20 +621,165 @@ async def held_return_behind_due_release(dut):
     bench.blocked.clear()
     bench.offering = True
     offered = bench.cycle + 1
-    await bench.run_until(lambda: bench.held_returns, 8 * PHASES, "held return")
+    await bench.run_until(lambda: bench.held_returns, 3 * PHASES, "held return")
     await bench.idle(2 * PHASES)
 
-    returned_cycle, crossing, expiry, trigger = bench.held_returns[0]
+    returned_cycle, crossing, _, _ = bench.held_returns[0]
     starts = {released: cycle for cycle, released, _ in bench.releases}
-    if starts.get(HELD_CROSSING + 1) != offered:
-        raise GapError(f"release of crossing 3 in cycle {starts.get(HELD_CROSSING + 1)}, offered in {offered}")
-    last = starts.get(HELD_CROSSING + 2)
-    if last is None or returned_cycle < last + RELEASE_BUSY or expiry != trigger:
-        raise GapError(
-            f"held return in cycle {returned_cycle} with expiry {expiry} and trigger {trigger}, "
-            f"releases started in cycles {starts}"
-        )
+    expected = {HELD_CROSSING + 1: offered, HELD_CROSSING + 2: offered + RELEASE_BUSY}
+    if {key: starts.get(key) for key in expected} != expected:
+        raise GapError(f"releases started in cycles {starts}, expected {expected}")
+    if returned_cycle != offered + 2 * PHASES + RETURN_PHASE - SETTLE_PHASE:
+        raise GapError(f"held return in cycle {returned_cycle}, offered in {offered}")
     if crossing != HELD_CROSSING or bench.signal("held_count") != 0:
         raise GapError(f"returned crossing {crossing}, held_count {bench.signal('held_count')}")
     bench.check_entries("after the held return", 0)
-    dut._log.info(f"{held_records} records held, return {returned_cycle - last} cycles after the last release")
+    dut._log.info(f"{held_records} records held, returned {returned_cycle - offered} cycles after the offer")
+
+
+def phase_of(cycle):
+    return (cycle - 1) % PHASES
+
+
+async def return_beside_release(dut, seed, phase, release_after, return_after):
+    """The copy of crossing 3 ends and the held word of crossing 2 is offered in the same cycle of the given phase.
+
+    The release of crossing 3 must start release_after cycles and the return return_after cycles after
+    that cycle, and the return only in phase 3.
+    """
+    bench = ReleaseBench(dut, seed)
+    held_records = await hold_one(bench, HELD_CROSSING + 2, blocked=(HELD_CROSSING + 1,))
+    await bench.idle(2 * PHASES)
+    while bench.phase != (phase - 1) % PHASES:
+        await bench.step()
+    bench.blocked.clear()
+    bench.offering = True
+    opened = bench.cycle + 1
+    await bench.run_until(lambda: bench.held_returns and bench.expiry == bench.trigger, 3 * PHASES,
+                          "held return and release")
+    await bench.idle(2 * PHASES)
+
+    release_cycle = {crossing: cycle for cycle, crossing, _ in bench.releases}.get(HELD_CROSSING + 1)
+    returned_cycle, crossing, _, _ = bench.held_returns[0]
+    if release_cycle != opened + release_after or returned_cycle != opened + return_after:
+        raise GapError(
+            f"copy ended in cycle {opened} (phase {phase}), release in cycle {release_cycle}, held return in "
+            f"cycle {returned_cycle}, expected {opened + release_after} and {opened + return_after}"
+        )
+    if phase_of(returned_cycle) != RETURN_PHASE:
+        raise GapError(f"held return in phase {phase_of(returned_cycle)}")
+    if crossing != HELD_CROSSING or bench.signal("held_count") != 0:
+        raise GapError(f"returned crossing {crossing}, held_count {bench.signal('held_count')}")
+    bench.check_entries("after the held return", 0)
+    dut._log.info(f"{held_records} records held, release in phase {phase_of(release_cycle)}")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def held_return_after_release_in_phase_5(dut):
+    """A settle-phase release returns its last group before the phase 3 that follows, which the return takes."""
+    await return_beside_release(dut, 66, SETTLE_PHASE, 0, PHASES + RETURN_PHASE - SETTLE_PHASE)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def held_return_after_release_in_phase_6(dut):
+    """A release in phase 6 returns its last group in the phase 4 that follows, so the return waits a crossing."""
+    await return_beside_release(dut, 67, SETTLE_PHASE + 1, 0, 2 * PHASES + RETURN_PHASE - SETTLE_PHASE - 1)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def held_return_after_release_in_phase_2(dut):
+    """A release in phase 2 returns its first group in phase 5, during the groups of a return in phase 3."""
+    await return_beside_release(dut, 68, RETURN_PHASE - 1, 0, PHASES + 1)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def held_return_before_release_due_in_phase_3(dut):
+    """The return takes phase 3 and the phase after it, and the release that is due there starts in the settle phase."""
+    await return_beside_release(dut, 69, RETURN_PHASE, SETTLE_PHASE - RETURN_PHASE, 0)
+
+
+BACKLOG_WRITE = 4
+BACKLOG_HELD = 6
+BACKLOG_DEPTH = 7
+BACKLOG_CROSSINGS = 12
+BACKLOG_OFFER_AFTER = 3
+BACKLOG_RETURN_LIMIT = 2 * PHASES
+BACKLOG_STAMPS = 4
+ADMISSION_PHASES = (7, 0, 1, 2, 3, 4)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def held_return_under_release_backlog(dut):
+    """A held crossing with seven closed crossings behind it, all due once its copy ends, and every column backlogged.
+
+    Admission takes a record in every admission phase, so release gets only the settle phase and the backlog of
+    seven due crossings never shrinks. The held word, offered a few crossings later, must still be returned
+    within two crossings, and a release must start in every settle phase all the while.
+    """
+    bench = ReleaseBench(dut, 70)
+    bench.write = BACKLOG_WRITE
+    await bench.start()
+    bench.check_counters = True
+    bench.live_time = True
+    bench.holds.add(BACKLOG_HELD)
+    bench.blocked.update(range(BACKLOG_HELD + 1, BACKLOG_HELD + 1 + BACKLOG_DEPTH))
+
+    def feed():
+        while len(bench.records) < 2:
+            stamp = (bench.write - bench.rng.randrange(BACKLOG_STAMPS)) % NUM_SLOTS
+            bench.records.append((bench.rng.randrange(NUM_COLUMNS), bench.record(stamp)))
+
+    # hold one crossing and keep the seven after it waiting for their copies
+    last_blocked = BACKLOG_HELD + BACKLOG_DEPTH
+    while bench.trigger != (last_blocked + 1) % NUM_SLOTS or bench.phase != PHASES - 1:
+        feed()
+        await bench.step()
+    if [crossing for _, crossing in bench.holds_taken] != [BACKLOG_HELD] or bench.expiry != BACKLOG_HELD + 1:
+        raise GapError(f"holds {bench.holds_taken}, expiry {bench.expiry} before the copies end")
+    blocked_records = sum(sum(bench.model.slot(crossing).counts) for crossing in bench.blocked)
+    if bench.held[0][3] == 0 or blocked_records == 0:
+        raise GapError(f"{bench.held[0][3]} records held and {blocked_records} waiting behind them")
+
+    # every copy ends at once, and the held word follows a few crossings later
+    bench.blocked.clear()
+    window = bench.cycle + 1
+    offered = window + BACKLOG_OFFER_AFTER * PHASES + RETURN_PHASE + 1
+    window_end = window + BACKLOG_CROSSINGS * PHASES
+    while bench.cycle < window_end:
+        if bench.cycle + 1 == offered:
+            bench.offering = True
+        feed()
+        await bench.step()
+        closed = (bench.trigger - bench.expiry) % NUM_SLOTS
+        if closed < BACKLOG_DEPTH:
+            raise GapError(f"cycle {bench.cycle}: backlog of {closed} closed crossings, the scenario needs "
+                           f"{BACKLOG_DEPTH}")
+
+    # the scenario: a take in every admission phase, a release in every settle phase and in no other
+    takes = set(bench.take_cycles)
+    idle_phases = [cycle for cycle in range(window, window_end) if phase_of(cycle) in ADMISSION_PHASES
+                   and cycle not in takes]
+    starts = [cycle for cycle, _, _ in bench.releases if cycle >= window]
+    settles = [cycle for cycle in range(window, window_end) if phase_of(cycle) == SETTLE_PHASE]
+    if idle_phases:
+        raise GapError(f"admission phases without a take in cycles {idle_phases}")
+    if starts != settles:
+        raise GapError(f"releases started in cycles {starts}, settle phases {settles}")
+
+    if not bench.held_returns:
+        raise GapError(f"held word offered in cycle {offered} never returned")
+    returned_cycle, crossing, _, _ = bench.held_returns[0]
+    if crossing != BACKLOG_HELD or returned_cycle - offered >= BACKLOG_RETURN_LIMIT:
+        raise GapError(f"crossing {crossing} returned in cycle {returned_cycle}, offered in {offered}")
+    if bench.signal("held_count") != 0:
+        raise GapError(f"held_count {bench.signal('held_count')} after the return")
+
+    # no entry is lost once the backlog clears
+    await bench.drain(WAIT_LIMIT)
+    await bench.run_until(lambda: (bench.trigger - bench.expiry) % NUM_SLOTS <= 1, 2 * BACKLOG_DEPTH * PHASES,
+                          "backlog cleared")
+    bench.live_time = False
+    await bench.idle(3 * PHASES)
+    bench.check_entries("after the backlog", 0)
+    dut._log.info(f"{sum(bench.model.admitted)} admitted, held word returned {returned_cycle - offered} cycles "
+                  f"after the offer")
