@@ -91,8 +91,8 @@ module khb_release
 
   // The expiry pointer moves with the clear write, so a new read waits for that stage and for
   // every splice of the previous release. Releases are then four cycles apart, which is also
-  // the length of one usage return. A held return takes phase 3 and the phase after it, where
-  // a release would return its first group in the last cycle of the held return.
+  // the length of one usage return. No release starts in the cycle of a held return or the
+  // cycle after it, whose usage groups would meet those of the return.
   assign busy = read_wait || data_stage || clear_stage || return_stage || return_after ||
       (|splice_pending);
 
