@@ -475,10 +475,13 @@ A crossing counts as held from the start cycle of its hold to the start cycle
 of its return. Held crossings are returned one at a time, in the order in which
 they were held, once their copies are complete. A return needs no index cycle
 and starts in phase 3 (cycle h) of the first crossing in which the copy is
-complete and no release starts in that phase 3 or started in the phases 6 to 2
-before it, whose usage groups would meet those of the return. Release starts no release in phase 4 of
-a crossing in which a return starts, and a release that is due is never held
-back otherwise, so a settle-phase release and a return fit in every crossing.
+complete and no release started in the phases 6 to 2 before it, whose usage
+groups would meet those of the return. Release starts no release in phases 3
+and 4 of a crossing in which a return starts, and a release that is due is
+never held back otherwise, so a settle-phase release and a return fit in every
+crossing. The return does not give way to a release that is due in its phase 3,
+because a take in that cycle already counts the lists of the return as free
+entries and so decides whether release gets the index.
 The return splices the lists of the crossing from the slot word that the reader
 keeps, with its splice requests in cycle h+1, and returns columns 4k to 4k+3 in
 cycle h+1+k, so a take in cycle t sees group k exactly when t+2 ≥ h+2+k. Under
@@ -951,10 +954,12 @@ last bank leaves service while a record waits     the record is taken in the nex
 catch-up cycle and a waiting record               the record is not taken in the catch-up cycle. It can be taken from phase 3, and a take in phase 7 is decided with the configuration of the next crossing as usual.
 catch-up cycle and a due release                  the reader is served. Release starts in a later cycle that it is given.
 catch-up cycle and an index scrub                 the reader is served. The scrubber waits for a cycle that no other client uses.
-hold and the end of the copy in one cycle         the hold goes ahead, and the crossing is returned as held once release is free
-held return and a due release                     the release goes first. The return starts once no release is in progress or due.
+hold and the end of the copy in one cycle         the hold goes ahead, and the crossing is returned as held in a later phase 3
+held return and a release due in its phase 3      the return goes first, and the release starts in the settle phase or a later cycle that it is given
+held return after a release in phases 6 to 2      the return waits for phase 3 of a later crossing, so that the usage groups never meet
 held return and a quarantine of its bank          the list of that bank is not spliced, as for any release of a quarantined bank
-rebuild and a held list of the bank               the relink sweep waits until every crossing held when the noted crossing was released has been returned
+splices of a held return and a release, one bank  both lists are spliced, the one waiting longer first
+rebuild and a held list of the bank               the relink sweep waits until every crossing held when the noted crossing was released has started its return
 splice, append and read on one bank               splice first, then append, read and prefetch pop, except that an append that has waited a cycle goes before the splice, so every append is written within two cycles of its issue
 scrub write-back and append to one word           the write-back is dropped because the word was written after the scrub read, and the appended word stays
 scrub write-back and splice onto the word         the write-back is dropped and the new link of the free-list tail stays
