@@ -676,7 +676,7 @@ async def return_beside_release(dut, seed, phase, release_after, return_after):
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")
 async def held_return_after_release_in_phase_5(dut):
-    """A settle-phase release returns its last group before the phase 3 that follows, which the return takes."""
+    """A settle-phase release returns its last group in the phase 3 that follows, a cycle ahead of the return."""
     await return_beside_release(dut, 66, SETTLE_PHASE, 0, PHASES + RETURN_PHASE - SETTLE_PHASE)
 
 
