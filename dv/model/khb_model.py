@@ -26,9 +26,9 @@ checks the output.  The free points are these:
   to the reader instead, which the model cannot see, so the earliest and
   latest start can differ by a few cycles.  A crossing that a trigger covers
   waits for its copy, which the model bounds only by the first summary
-  covering it, so until that summary has been seen its release and every
-  later one is open and decisions near a quota, reserve or pool edge come
-  back ``EITHER``.  ``expiry_advanced`` pins each release, and after
+  covering it, or for its slot deadline (write - crossing >= 508), where it
+  is held.  Until then its release and every later one is open and
+  decisions near a quota, reserve or pool edge come back ``EITHER``.  ``expiry_advanced`` pins each release, and after
   ``monitor_expiry`` an unreported release has not happened, which closes
   those bounds and checks the release times.  A take sees releases that
   move the pointer up to one cycle after it, so moves may be reported
@@ -41,12 +41,22 @@ checks the output.  The free points are these:
 * which records a run cap drops is free; exactly ``count - cap`` records of
   the run are missing and their columns are flagged.  The cap is that of
   the window of the first trigger covering the crossing.
-* a crossing can be cut at its slot deadline only when the summary of an
-  event covering it leaves after the deadline.  Then any subset of its
-  records is accepted, with the missing columns flagged, or the crossing is
-  lost (no records, every truncation bit, ``crossing_lost``).  With
-  ``output_flows`` set, the test states that the output never stalls the
-  event buffer, so no copy may be cut, and an event word that leaves the
+* a covered crossing released at or after its slot deadline before the
+  first summary covering it has been seen may have been held.  Its usage
+  then comes back with its held return, whose cycle h is not seen.  Takes
+  may see group k from the release as usual, and must see it from cycle
+  h + k, with h bounded from above by the first cycle that is at least
+  ``RELEASE_SPACING + HELD_SLACK`` cycles after the start of the hold, of
+  every later release and of the previous held return, not before that
+  summary, and in which the oldest unreleased crossing cannot be due yet
+  (its settle phase after the trigger pointer passed it has not come).
+  ``HELD_SLACK`` allows for a splice that waits behind an append.  The
+  bound needs the reported expiry moves, and without them the usage stays
+  open.  No copy is ever cut and no crossing is lost, so ``crossing_lost``
+  and CROSSINGS_LOST stay zero.  A pass of the accounting audit that meets
+  a possible hold is not trusted, so reloads and repairs move to the next
+  pass without one.  With ``output_flows`` set, the test states that the
+  output never stalls the event buffer, and an event word that leaves the
   block without an event credit in hand is an error.
 * the trigger queue may free an entry once the event's summary may have been
   handed to the output, one cycle before it is seen, and frees it at the
@@ -62,8 +72,8 @@ checks the output.  The free points are these:
   a later loss up to the cycle the summary is seen may be carried by it or
   by the next summary.
 * a counter read within ``COUNTER_LAG`` cycles of an event that moves it may
-  or may not include it.  RUN_CAP_DROPS and CROSSINGS_LOST are known only
-  once the events covering the crossings have been seen.
+  or may not include it.  RUN_CAP_DROPS is known only once the events
+  covering the crossings have been seen.
 * the bank that a record goes to is not modelled, because it depends on the
   prefetch state of the banks.  A walk that meets an uncorrectable link word
   may therefore leave out any record of that crossing taken before the
@@ -158,6 +168,7 @@ CHANNEL_SERVICE = 1
 
 EXPIRY_DELAY = 3
 RELEASE_SPACING = 4
+HELD_SLACK = 2
 GATE_DELAY = 2
 RELEASE_GROUP = 4
 RELEASE_GROUPS = NUM_COLUMNS // RELEASE_GROUP
@@ -328,8 +339,7 @@ class ExpectedEvent:
     crossing k and ``optional[k]`` those that may appear (refusal or cap
     undecided).  ``cap[k]`` is the range of records the run may carry.
     ``truncated_must`` and ``truncated_may`` are 16-bit masks: every bit of
-    the first must be set and no bit outside the second.  ``may_cut`` lists
-    the indices of crossings that the slot deadline may have cut.  The
+    the first must be set and no bit outside the second.  The
     lost-trigger flag depends on when the summary is formed and is checked
     by ``output_word`` only.
     """
@@ -343,7 +353,6 @@ class ExpectedEvent:
     cap: list = field(default_factory=list)
     truncated_must: int = 0
     truncated_may: int = 0
-    may_cut: list = field(default_factory=list)
     settled: bool = True
 
     @property
@@ -453,7 +462,6 @@ class _Slot:
         self.covers = 0
         self.copy_done = None
         self.cap_counted = False
-        self.lost_counted = False
         self.flag_may = False
         self.count_bad = False
         self.list_bad = False
@@ -488,6 +496,18 @@ class _Event:
         self.done_time = None
         self.loss = None
         self.pulses = None
+
+
+@dataclass
+class _Held:
+    """A covered crossing released at its slot deadline that may be held, and the bound of its return."""
+
+    crossing: int
+    start: int
+    bound: int | None = None
+    groups: int = 0
+    scan: int | None = None
+    following: int | None = None
 
 
 @dataclass
@@ -562,6 +582,10 @@ class KhbModel:
         self.late_due = {}
         self.overdue = set()
         self.service_changes = [[] for _ in range(NUM_BANKS)]
+        self.held = []
+        self.last_held = None
+        self.hold_spans = []
+        self.audit_origins = {}
         self.quarantined = 0
         self.quarantine_may = 0
         self.quarantine_window = {}
@@ -631,7 +655,13 @@ class KhbModel:
         self._settle_idle(cycle)
         self._advance_releases(cycle)
         while self.repairs and self.repairs[0][0] <= cycle:
-            _, column, count = heapq.heappop(self.repairs)
+            check, column, count, origin, due = heapq.heappop(self.repairs)
+
+            # a pass that meets a hold is not trusted, so the repair waits for one without
+            later = self._after_holds(origin, due)
+            if later > check:
+                heapq.heappush(self.repairs, (min(later, cycle + 1), column, count, origin, due))
+                continue
             self.gone_high[column] += count
 
     def _audit_limit(self, cycle: int) -> int:
@@ -640,7 +670,21 @@ class KhbModel:
 
     def audit_deadline(self):
         """Cycle by which the audit has reloaded every usage count that a release could not return."""
-        return max((due for due, _, _ in self.repairs), default=None)
+        return max((self._after_holds(origin, due) for _, _, _, origin, due in self.repairs), default=None)
+
+    def _after_holds(self, origin, due):
+        """Moves an audit result due by ``due`` for a cause in ``origin`` past every possible hold in between."""
+        limit = due - origin
+        moved = True
+        while moved and due != INFINITY:
+            moved = False
+            for start, end, _ in self.hold_spans:
+                if start <= due and (end is None or end >= origin):
+                    later = INFINITY if end is None else end + limit
+                    if later > due:
+                        due = later
+                        moved = True
+        return due
 
     def _config_at(self, crossing: int) -> _Config:
         index = len(self.config_starts) - 1
@@ -723,7 +767,8 @@ class KhbModel:
         if possible_out == 0:
             return True, True
         released = 0
-        for crossing in (self.next_late - 1, self.next_early - 1):
+        returning = [held.crossing for held in (self.last_held, *self.held[:1]) if held is not None]
+        for crossing in (self.next_late - 1, self.next_early - 1, *returning):
             slot = self.slots.get(crossing)
             if slot is not None:
                 released = max(released, sum(slot.count_high))
@@ -750,14 +795,19 @@ class KhbModel:
             return INFINITY, INFINITY
         cycle = upset.cycle
         if not self.passes_monitored:
-            return cycle, cycle + self._audit_limit(cycle)
+            return cycle, self._after_holds(cycle, cycle + self._audit_limit(cycle))
         before = [end for end in self.index_passes if end <= cycle]
         after = [end for end in self.index_passes if end > cycle]
         if before and cycle <= before[-1] + AUDIT_TAIL:
             earliest = cycle
         else:
             earliest = after[0] + 1 if after else INFINITY
-        latest = after[1] + AUDIT_TAIL if len(after) >= 2 else INFINITY
+        latest = INFINITY
+        for first, last in zip(after, after[1:]):
+            end = last + AUDIT_TAIL
+            if not any(start <= end and (stop is None or stop >= first) for start, stop, _ in self.hold_spans):
+                latest = end
+                break
         return earliest, latest
 
     def usage_reloaded_by(self):
@@ -817,9 +867,11 @@ class KhbModel:
         floor = max(passed * PHASES + SETTLE_PHASE, self.last_start + RELEASE_SPACING, self.ready_cycle)
         slot = self.slots.get(crossing)
         if slot is not None and slot.covers > 0:
-            if slot.copy_done is None:
-                return INFINITY
-            floor = max(floor, slot.copy_done + GATE_DELAY)
+            # a copy not complete at the slot deadline is held there
+            due = (crossing + SLOT_DEADLINE) * PHASES
+            if slot.copy_done is not None:
+                due = min(due, slot.copy_done + GATE_DELAY)
+            floor = max(floor, due)
         return floor
 
     def _first_free(self, floor, limit):
@@ -883,27 +935,18 @@ class KhbModel:
                     break
                 slot = self.slots.get(crossing)
                 done = self.groups_done[late]
+                start = times[0] - self._group_offsets(late)[0]
+                if late and done == 0 and times[0] <= cycle and self._may_hold(crossing, slot, start):
+                    self.held.append(_Held(crossing, start))
+                    self.hold_spans.append([start, None, crossing])
+                    done = RELEASE_GROUPS
                 while done < RELEASE_GROUPS and times[done] <= cycle:
-                    columns = range(done * RELEASE_GROUP, (done + 1) * RELEASE_GROUP)
-                    counts = None if slot is None else slot.count_high if late else slot.count_low
-                    lost = slot is not None and (slot.count_bad or late and "count" in slot.maybe_bad)
-                    if slot is not None and not lost:
-                        for column in columns:
-                            gone[column] += counts[column]
-                    elif slot is not None and self.scrubber and not late:
-                        for column in columns:
-                            gone[column] += counts[column]
-                    elif slot is not None and self.scrubber:
-                        due = times[done] + self._audit_limit(cycle)
-                        for column in columns:
-                            if counts[column]:
-                                heapq.heappush(self.repairs, (due, column, counts[column]))
+                    self._return_group(slot, done, late, times[done], cycle)
                     done += 1
                 self.groups_done[late] = done
                 if done < RELEASE_GROUPS:
                     break
                 self.groups_done[late] = 0
-                start = times[0] - self._group_offsets(late)[0]
                 if late:
                     # a release pinned ahead is checked against its due cycle when its move is reached
                     if self._pinned_ahead(crossing) is not None:
@@ -915,7 +958,101 @@ class KhbModel:
                     self.last_early = start
                     self.next_early += 1
 
+        self._advance_held(cycle)
+
+    def _return_group(self, slot, group: int, late: bool, time: int, cycle: int) -> None:
+        if slot is None:
+            return
+        gone = self.gone_high if late else self.gone_low
+        columns = range(group * RELEASE_GROUP, (group + 1) * RELEASE_GROUP)
+        counts = slot.count_high if late else slot.count_low
+        lost = slot.count_bad or late and "count" in slot.maybe_bad
+        if not lost or self.scrubber and not late:
+            for column in columns:
+                gone[column] += counts[column]
+        elif self.scrubber:
+            due = time + self._audit_limit(cycle)
+            for column in columns:
+                if counts[column]:
+                    heapq.heappush(self.repairs, (due, column, counts[column], time, due))
+
+    def _may_hold(self, crossing: int, slot, start: int) -> bool:
+        """The release of a covered crossing that starts at its slot deadline may be a hold.
+
+        The copy is complete before the first summary that covers the crossing is seen, so a release after
+        that summary is an ordinary one.
+        """
+        if slot is None or slot.covers == 0 or start < (crossing + SLOT_DEADLINE) * PHASES:
+            return False
+        return slot.copy_done is None or slot.copy_done > start
+
+    def _release_start(self, crossing: int):
+        seen = self.released_seen.get(crossing)
+        if seen is None:
+            seen = self._pinned_ahead(crossing)
+        return None if seen is None else seen - EXPIRY_DELAY
+
+    def _held_bound(self, held: _Held, previous):
+        """Latest cycle h in which the held return of ``held`` can start, None while it is not known.
+
+        The return waits for the copy, which is complete before the first summary covering the crossing, for
+        the end of the hold, of every later release and of the previous return, and for a cycle in which no
+        release is due.  The oldest unreleased crossing cannot be due before its settle phase after the trigger
+        pointer passed it, and it may be due from then until its release starts.
+        """
+        slot = self.slots.get(held.crossing)
+        if slot is None or slot.covers == 0:
+            return held.start + GATE_DELAY
+        if slot.copy_done is None or not self.expiry_monitored:
+            return None
+        spacing = RELEASE_SPACING + HELD_SLACK
+        if held.scan is None:
+            held.scan = max(slot.copy_done, held.start + spacing, -INFINITY if previous is None else previous + spacing)
+            held.following = held.crossing + 1
+        known = max(self.now, -INFINITY if self.expiry_horizon is None else self.expiry_horizon) - EXPIRY_DELAY
+        cycle = held.scan
+        following = held.following
+        while cycle <= known:
+            start = self._release_start(following)
+            if start is not None and start <= cycle:
+                cycle = max(cycle, start + spacing)
+                following += 1
+                continue
+            if cycle < self._early_return(following):
+                return int(cycle)
+            if start is None:
+                break
+            cycle = start
+        held.scan = cycle
+        held.following = following
+        return None
+
+    def _advance_held(self, cycle: int) -> None:
+        previous = None if self.last_held is None else self.last_held.bound
+        for held in self.held:
+            if held.bound is None:
+                held.bound = self._held_bound(held, previous)
+                if held.bound is None:
+                    break
+                for span in self.hold_spans:
+                    if span[2] == held.crossing and span[1] is None:
+                        span[1] = held.bound + RELEASE_GROUPS
+                        break
+            slot = self.slots.get(held.crossing)
+            while held.groups < RELEASE_GROUPS and held.bound + held.groups <= cycle:
+                self._return_group(slot, held.groups, True, held.bound + held.groups, cycle)
+                held.groups += 1
+            if held.groups < RELEASE_GROUPS:
+                break
+            previous = held.bound
+        while self.held and self.held[0].groups == RELEASE_GROUPS:
+            self.last_held = self.held.pop(0)
+
     def _returned(self, crossing: int, column: int, late: bool) -> bool:
+        if late:
+            for held in self.held:
+                if held.crossing == crossing:
+                    return column // RELEASE_GROUP < held.groups
         pointer = self.next_late if late else self.next_early
         if crossing != pointer:
             return crossing < pointer
@@ -1385,7 +1522,8 @@ class KhbModel:
         if self.quarantined & bit:
             return []
         first = cycle if since is None else min(as_cycle(since), cycle)
-        due = self.quarantine_dues.pop(bank, None)
+        due = self.quarantine_due(bank)
+        self.quarantine_dues.pop(bank, None)
         if due is not None and first > due:
             self._error(cycle, f"bank {bank} quarantined after cycle {first}, due by {Time.at(due)}")
         self.quarantined |= bit
@@ -1432,6 +1570,13 @@ class KhbModel:
         first, last = self.quarantine_window[bank]
         earliest = self._release_seen_at(first // PHASES, early=True)
         latest = self._release_seen_at((last + 1) // PHASES, early=False)
+        # the sweep also waits for the return of every crossing held when the noted crossing was released
+        if latest is not None:
+            for start, end, _ in self.hold_spans:
+                if start <= latest and (end is None or end > latest):
+                    latest = None if end is None else max(latest, end)
+                    if latest is None:
+                        break
         return (None if earliest is None else earliest + REBUILD_CYCLES,
                 None if latest is None else latest + REBUILD_LIMIT)
 
@@ -1443,12 +1588,6 @@ class KhbModel:
             bound = self._early_return(crossing)
             return None if bound == INFINITY else bound + EXPIRY_DELAY
         return None
-
-    def _may_cut(self, event, crossing: int) -> bool:
-        """A copy of the crossing may be cut when the event's summary leaves after its slot deadline, unless the
-        test states that the output never stalls."""
-        return (not self.output_flows and event.summary_time is not None
-                and event.summary_time > (crossing + SLOT_DEADLINE) * PHASES)
 
     def _relax_takes(self, first: int, last: int, chosen=None, reason="bank left service", drop=True) -> list:
         relaxed = []
@@ -1696,6 +1835,7 @@ class KhbModel:
             if self.scrubber:
                 self.quarantine_may |= 1 << bank
                 self.quarantine_dues[bank] = cycle + self._audit_limit(cycle)
+                self.audit_origins[bank] = cycle
             return
 
         # the bank decodes its registers in every cycle, like the counters of admission
@@ -1708,7 +1848,10 @@ class KhbModel:
 
     def quarantine_due(self, bank: int):
         """Cycle by which STATUS must show ``bank`` quarantined, or None when nothing forces it."""
-        return self.quarantine_dues.get(bank)
+        due = self.quarantine_dues.get(bank)
+        if due is not None and bank in self.audit_origins:
+            due = self._after_holds(self.audit_origins[bank], due)
+        return due
 
     def _prefetched(self, cycle: int, bank: int, entry: int) -> bool:
         """Entry is surely in the prefetch of ``bank``: the relink sweep after reset put entries 0 and 1 there
@@ -2124,10 +2267,6 @@ class KhbModel:
 
         must = 0
         may = 0
-        cut_possible = False
-        empty_cut = False
-        empty_cuts = []
-        uncounted = []
         flag_may = self.relax_flags
         flag_must = False
         for index, crossing in enumerate(event.crossings):
@@ -2144,7 +2283,6 @@ class KhbModel:
                 must = may = ALL_COLUMNS
             must |= slot.drop_must
             may |= slot.drop_must | slot.drop_may
-            cut = self._may_cut(event, crossing)
             cap = self._cap_range(slot)
             observed = _multiset(groups[index])
             certain = _multiset(slot.records)
@@ -2162,7 +2300,7 @@ class KhbModel:
                     wildcards[column] -= 1
                 else:
                     must |= 1 << column
-            complete = count < cap.low and not cut
+            complete = count < cap.low
             walked = complete and slot.walk_stops > 0
             if walked:
                 flag_must = True
@@ -2183,40 +2321,17 @@ class KhbModel:
                         continue
                     self._error(cycle, f"tag {event.trigger.tag}: record {record:#012x} of column {column} "
                                 f"missing from crossing {crossing & CROSSING_MASK}")
-            if cut:
-                cut_possible = True
-                may = ALL_COLUMNS
-                if count == 0:
-                    empty_cut = True
-                    empty_cuts.append(crossing)
-                if not slot.lost_counted:
-                    slot.lost_counted = True
-                    uncounted.append(crossing)
             if not slot.cap_counted:
                 slot.cap_counted = True
-                low = 0 if cut else max(0, len(slot.records) - cap.high)
+                low = max(0, len(slot.records) - cap.high)
                 high = max(0, len(slot.records) + len(slot.optional) - cap.low)
-                if cut and count < cap.low:
-                    # records a cut copy never reached are truncated, not dropped past the cap
-                    high = 0
                 if high:
                     start = (self.close_at.get(crossing, 0)) * PHASES + SETTLE_PHASE
                     self.counters[ADDRESS_RUN_CAP_DROPS].add(start, event.summary_time + COUNTER_LAG, low, high)
 
-        # a lost crossing carries no records and sets crossing_lost in every event that covers it
+        # a copy is never cut, so no crossing is lost
         if summary["crossing_lost"]:
-            for crossing in uncounted:
-                if crossing in empty_cuts:
-                    low = 1 if len(empty_cuts) == 1 else 0
-                    self.counters[ADDRESS_CROSSINGS_LOST].add((crossing + SLOT_DEADLINE) * PHASES,
-                                                               event.summary_time + COUNTER_LAG, low, 1)
-
-        if summary["crossing_lost"]:
-            if not cut_possible:
-                self._error(cycle, f"tag {event.trigger.tag}: crossing_lost set with no crossing at its deadline")
-            elif not empty_cut:
-                self._error(cycle, f"tag {event.trigger.tag}: crossing_lost set but every crossing has records")
-            must = ALL_COLUMNS
+            self._error(cycle, f"tag {event.trigger.tag}: crossing_lost set")
         truncated = summary["truncated"]
         if must & ~truncated:
             self._error(cycle, f"tag {event.trigger.tag}: truncation bits {must & ~truncated:#06x} missing "
@@ -2244,7 +2359,7 @@ class KhbModel:
             trigger = event.trigger
             expected = ExpectedEvent(trigger.tag, trigger.crossing, trigger.window,
                                      settled=event.accepted or event.header_time is not None)
-            for index, crossing in enumerate(event.crossings):
+            for crossing in event.crossings:
                 slot = self._slot(crossing)
                 expected.crossings.append(crossing)
                 expected.records.append(list(slot.records))
@@ -2252,8 +2367,6 @@ class KhbModel:
                 expected.cap.append(self._cap_range(slot))
                 expected.truncated_must |= slot.drop_must
                 expected.truncated_may |= slot.drop_must | slot.drop_may
-                if self._may_cut(event, crossing):
-                    expected.may_cut.append(index)
             result.append(expected)
         return result
 
@@ -2295,16 +2408,15 @@ class KhbModel:
         if address == ADDRESS_CREDIT_ERRORS:
             return self._credit_errors(cycle)
         value = self.counters[address].value(cycle)
-        if address in (ADDRESS_RUN_CAP_DROPS, ADDRESS_CROSSINGS_LOST):
-            pending = self._uncounted_copies(address == ADDRESS_CROSSINGS_LOST, cycle)
-            value = Range(value.low, min(COUNTER_MAX, value.high + pending))
+        if address == ADDRESS_RUN_CAP_DROPS:
+            value = Range(value.low, min(COUNTER_MAX, value.high + self._uncounted_drops(cycle)))
         return value
 
-    def _uncounted_copies(self, lost: bool, cycle: int) -> int:
-        """Run-cap drops (or lost crossings) that copies of events not yet seen may have counted by ``cycle``.
+    def _uncounted_drops(self, cycle: int) -> int:
+        """Run-cap drops that copies of events not yet seen may have counted by ``cycle``.
 
         The model counts them when the event that covers the crossing completes, but the design counts them
-        during the copy or at the slot deadline, so a read before the event is seen may include them.
+        during the copy, so a read before the event is seen may include them.
         """
         pending = 0
         seen = set()
@@ -2316,10 +2428,6 @@ class KhbModel:
                 if crossing in seen or slot is None:
                     continue
                 seen.add(crossing)
-                if lost:
-                    if not slot.lost_counted and cycle >= (crossing + SLOT_DEADLINE) * PHASES:
-                        pending += 1
-                    continue
                 closed = self.close_at.get(crossing)
                 if slot.cap_counted or closed is None or cycle < closed * PHASES + SETTLE_PHASE:
                     continue
@@ -2357,7 +2465,7 @@ class KhbModel:
                 else:
                     allowed = (bit,)
             elif self.quarantine_may >> bank & 1:
-                due = self.quarantine_dues.get(bank)
+                due = self.quarantine_due(bank)
                 allowed = (bit,) if due is not None and cycle > due else (0, bit)
             else:
                 allowed = (0,)
@@ -2399,7 +2507,8 @@ class KhbModel:
             if closed is not None and closed + EVENT_DUE_CROSSINGS <= cycle // PHASES:
                 self._error(cycle, f"event of tag {event.trigger.tag} (crossing "
                             f"{event.trigger.crossing & CROSSING_MASK}) never completed")
-        for bank, due in self.quarantine_dues.items():
+        for bank in self.quarantine_dues:
+            due = self.quarantine_due(bank)
             if due < cycle:
                 self._error(cycle, f"bank {bank} not quarantined by {Time.at(due)}")
         for address, _, _ in self.readbacks:

@@ -524,29 +524,26 @@ def deadline_model():
     return model
 
 
-def test_crossing_lost_after_deadline():
-    # write - 5 >= 508 from crossing 513 on
+def test_crossing_lost_is_reported():
     model = deadline_model()
     words = [encode_header(0x55, 5, 1), encode_summary(0x55, False, False, True, 0, 0xFFFF)]
-    assert send_words(model, Time(514, 0), words) == []
-    lost = model.counter(0x114, Time(516, 0))
-    assert (lost.low, lost.high) == (1, 1)
+    problems = send_words(model, Time(514, 0), words)
+    assert any("crossing_lost" in problem for problem in problems)
+    assert model.counter(0x114, Time(516, 0)) == Range(0, 0)
 
-    # cut but copied, so nothing is counted
+
+def test_copy_after_the_deadline_must_be_complete():
+    # write - 5 >= 508 from crossing 513 on, where the crossing is held and its copy goes on
     model = deadline_model()
-    words = [encode_header(0x55, 5, 1), encode_summary(0x55, False, False, False, 0, 0xFFFF)]
-    assert send_words(model, Time(514, 0), words) == []
-    lost = model.counter(0x114, Time(516, 0))
-    assert (lost.low, lost.high) == (0, 0)
-
-
-def test_cut_with_the_output_flowing_is_reported():
-    model = deadline_model()
-    model.output_flows = True
     words = [encode_header(0x55, 5, 1), encode_summary(0x55, False, False, False, 1, 1)]
     words.append(encode_record(False, 0, record(0, 5)))
     problems = send_words(model, Time(514, 0), words)
     assert any("missing from crossing 5" in problem for problem in problems)
+
+    model = deadline_model()
+    words = [encode_header(0x55, 5, 1), encode_summary(0x55, False, False, False, 2, 0)]
+    words += [encode_record(False, 0, record(phase, 5)) for phase in (0, 1)]
+    assert send_words(model, Time(600, 0), words) == []
 
 
 def test_last_event_credit_with_the_output_flowing_is_reported():
@@ -559,12 +556,104 @@ def test_last_event_credit_with_the_output_flowing_is_reported():
     assert any("last event credit" in problem for problem in problems)
 
 
-def test_crossing_lost_before_deadline_is_reported():
-    model = deadline_model()
-    words = [encode_header(0x55, 5, 1), encode_summary(0x55, False, False, True, 0, 0xFFFF)]
-    problems = send_words(model, Time(506, 0), words)
-    assert any("deadline" in problem for problem in problems)
-    assert any("missing" in problem for problem in problems)
+def held_model():
+    # column 0 has quota 1 and its record in crossing 10, which a trigger covers at latency 500. Crossing k is
+    # passed in crossing k + 501 and released from its settle phase, so the expiry pointer moves at the end of
+    # (k + 502, 0) up to crossing 9, and crossing 10 waits for its copy.
+    model = KhbModel()
+    model.monitor_expiry()
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 500)
+    model.apb_write(Time(0, 1), ADDRESS_QUOTA, 1)
+    model.ready(Time(0, 3))
+    model.send(Time(10, 0), 0, record(0, 10))
+    assert model.take(Time(10, 0), 0).decision == Decision.ADMIT
+    for crossing in range(-1, 9):
+        model.expiry_advanced(Time(crossing + 502, 0))
+    assert model.trigger(Time(510, 2), 0x5A).crossing == 10
+    model.expiry_advanced(Time(511, 0))
+    return model
+
+
+def backlog_moves():
+    """Expiry moves of crossings 11 on after the hold of crossing 10 in (518, 0), four cycles apart until they
+    reach the settle phases."""
+    moves = {}
+    start = Time(518, 0).cycle
+    for crossing in range(11, 40):
+        start = max(start + 4, Time(crossing + 501, 5).cycle)
+        moves[crossing] = start + 3
+    return moves
+
+
+def test_hold_at_the_slot_deadline_is_due():
+    # write - 10 >= 508 from (518, 0), an admission phase without a take
+    model = held_model()
+    model.expiry_reported(Time(519, 0))
+    model.output_credit(Time(519, 1), CHANNEL_SERVICE)
+    assert any("crossing 10 due in cycle 4144 is not released" in problem for problem in model.errors)
+
+
+def test_held_usage_returns_after_the_copy():
+    model = held_model()
+    moves = backlog_moves()
+    model.expiry_advanced(Time(518, 3))
+    model.expiry_advanced(moves[11])
+
+    # the hold returns no usage, so the record may still be held after the release
+    model.send(Time(519, 1), 0, record(1, 519))
+    take = model.take(Time(519, 1), 0)
+    assert take.decision == Decision.EITHER
+    model.resolve(take, False)
+
+    # crossing 28 is released in (529, 5) and 29 is due in (530, 5), so once the summary in (530, 1) shows the
+    # copy complete the return starts in (530, 3) at the latest
+    for crossing in range(12, 28):
+        model.expiry_advanced(moves[crossing])
+    model.output_credit(Time(529, 6), CHANNEL_EVENT)
+    assert model.output_word(Time(529, 7), CHANNEL_EVENT, encode_header(0x5A, 10, 1)) == []
+    model.expiry_advanced(moves[28])
+    model.output_credit(Time(530, 0), CHANNEL_EVENT)
+    summary = encode_summary(0x5A, False, False, False, 1, 0)
+    assert model.output_word(Time(530, 1), CHANNEL_EVENT, summary) == []
+    model.expiry_reported(moves[29] - 2)
+    decisions = []
+    for phase in (2, 3):
+        model.send(Time(530, phase), 0, record(phase, 530))
+        take = model.take(Time(530, phase), 0)
+        decisions.append(take.decision)
+        if take.decision is Decision.EITHER:
+            model.resolve(take, False)
+    assert decisions == [Decision.EITHER, Decision.ADMIT]
+    model.output_credit(Time(530, 4), CHANNEL_EVENT)
+    assert model.output_word(Time(530, 5), CHANNEL_EVENT, encode_record(False, 0, record(0, 10))) == []
+    assert model.errors == []
+
+
+def test_hold_untrusts_the_audit():
+    # a release with uncorrectable column counts returns nothing, and the audit restores the usage only in a
+    # pass that meets no hold
+    model = KhbModel(scrubber=True)
+    model.monitor_expiry()
+    model.apb_write(Time(0, 0), ADDRESS_LATENCY, 500)
+    model.ready(Time(0, 3))
+    model.send(Time(10, 0), 0, record(0, 10))
+    assert model.take(Time(10, 0), 0).decision == Decision.ADMIT
+    model.send(Time(11, 1), 1, record(1, 11))
+    assert model.take(Time(11, 1), 1).decision == Decision.ADMIT
+    model.upset(Time(11, 2), "count", 10, [1, 2])
+    for crossing in range(-1, 10):
+        model.expiry_advanced(Time(crossing + 502, 0))
+    assert model.trigger(Time(511, 2), 0x5B).crossing == 11
+    model.expiry_advanced(Time(512, 0))
+    model.output_credit(Time(512, 3), CHANNEL_SERVICE)
+    due = model.audit_deadline()
+    assert due is not None and due < Time(2000, 0).cycle
+
+    # crossing 11 is covered and held in (519, 0), and its return stays open while its summary has not been seen
+    model.expiry_advanced(Time(519, 3))
+    model.output_credit(Time(519, 7), CHANNEL_SERVICE)
+    assert model.audit_deadline() > due
+    assert model.errors == []
 
 
 def test_trigger_at_queue_edge_settles_from_headers():
@@ -918,8 +1007,8 @@ def test_uncorrectable_drop_mask_truncates_every_column(truncated, flag, problem
     assert len(send_words(model, Time(111, 0), words)) == problems
 
 
-def test_cut_copy_counts_no_cap_drops():
-    # 80 records of crossing 5 at window 4 (cap 64); the deadline cuts the copy after 10 of them
+def test_copy_after_the_deadline_counts_cap_drops():
+    # 80 records of crossing 5 at window 4 (cap 64), copied after the slot deadline from the kept slot word
     model = fresh(latency=500)
     model.apb_write(Time(0, 1), ADDRESS_WINDOW, 4)
     slots = take_slots(5)
@@ -931,11 +1020,11 @@ def test_cut_copy_counts_no_cap_drops():
         assert model.take(time, column).decision == Decision.ADMIT
         kept.append((column, record(index, 5)))
     assert model.trigger(Time(505, 1), 0x66).crossing == 5
-    words = [encode_header(0x66, 5, 4), encode_summary(0x66, False, False, False, 10, 0b110)]
-    words += [encode_record(False, column, value) for column, value in kept[:10]]
+    words = [encode_header(0x66, 5, 4), encode_summary(0x66, False, False, False, 64, 0b110)]
+    words += [encode_record(False, column, value) for column, value in kept[:64]]
     assert send_words(model, Time(520, 0), words) == []
     drops = model.counter(0x110, Time(560, 0))
-    assert (drops.low, drops.high) == (0, 0)
+    assert (drops.low, drops.high) == (16, 16)
 
 
 # quarantine, rebuild and audit

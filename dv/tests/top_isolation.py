@@ -279,9 +279,7 @@ async def settle_and_judge(env, load, gaps, plan, hot, quiet, cause, phases, imm
     open_events = 0
     for event, expected in zip(env.events.events, expected_events):
         truncated = event.summary.truncated
-        if expected.may_cut:
-            flag_errors.append(f"tag {event.tag}: crossings {expected.may_cut} of the window may be cut")
-        elif truncated & ~expected.truncated_may or expected.truncated_must & ~truncated:
+        if truncated & ~expected.truncated_may or expected.truncated_must & ~truncated:
             flag_errors.append(f"tag {event.tag} crossing {event.header.crossing}: truncated {truncated:#06x}, model "
                                f"{expected.truncated_must:#06x} to {expected.truncated_may:#06x}")
         affected += bool(expected.truncated_must & hot_mask)
