@@ -110,6 +110,11 @@ CASES = [
     ("top_deadline", "dense_walks_latency_480"),
     ("top_deadline", "catch_up_only_when_behind"),
     ("top_deadline", "one_bank_crossing_latency_480"),
+    ("top_deadline", "dense_crossing_as_written_500"),
+    ("top_deadline", "dense_crossing_as_written_496"),
+    ("top_deadline", "dense_crossing_as_written_492"),
+    ("top_deadline", "one_bank_crossing_as_written"),
+    ("top_deadline", "event_stall_across_deadlines"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),
@@ -157,6 +162,13 @@ KNOWN = {
                               "flowing, or its walk past the run cap, which leaves records uncounted in RUN_CAP_DROPS",
     ("*", "one_bank_crossing_latency_480"): "the slot deadline cuts the walk of 128 records of one crossing in one "
                                             "bank at latency 480 with the output flowing",
+    ("*", "dense_crossing_as_written_500"): "the slot deadline cuts the copy of 128 records of one crossing",
+    ("*", "dense_crossing_as_written_496"): "the slot deadline cuts the copy of 128 records of one crossing",
+    ("*", "dense_crossing_as_written_492"): "the slot deadline cuts the copy of 128 records of one crossing",
+    ("*", "one_bank_crossing_as_written"): "the slot deadline cuts the walk of 127 records of one crossing in one "
+                                           "bank",
+    ("*", "event_stall_across_deadlines"): "the slot deadline cuts the copies of dense crossings while the event "
+                                           "channel stalls",
 }
 
 

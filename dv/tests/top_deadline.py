@@ -18,7 +18,7 @@ from scenario import (
     trigger_crossing,
 )
 from traffic import Traffic, TriggerTraffic, poisson, random_payload, uniform_rates
-from words import NUM_COLUMNS, NUM_SLOTS, PHASES
+from words import CHANNEL_EVENT, NUM_COLUMNS, NUM_SLOTS, PHASES
 
 DENSE_RECORDS_PER_COLUMN = 8
 OPEN_COLUMNS = (0, 5, 10, 15)
@@ -50,6 +50,16 @@ ONE_BANK_LATENCY = 480
 ONE_BANK_RECORDS = 128
 ONE_BANK_BATCH = 4
 ONE_BANK_PHASES = (1, 2, 3, 4)
+WRITTEN_TARGET_AFTER_READY = (10, 30)
+WRITTEN_TRIGGER_DELAY = (1, 6)
+STALL_LATENCY = 500
+STALL_COLUMNS = (1, 3, 6, 7, 9, 11, 12, 14)
+STALL_RECORDS_PER_COLUMN = 12
+STALL_GAP = 16
+STALL_FIRST_DENSE = 3
+STALL_CROSSINGS = 100
+STALL_THRESHOLD = 6
+STALL_AFTER = 40
 
 
 @dataclass
@@ -66,10 +76,14 @@ class CrossingCopy:
     crossing_lost: bool
 
 
-# The receiver returns every event credit at once, so the model allows no copy to be cut at the slot deadline.
+# The receiver returns every event credit at once, and an event word sent with the last credit in hand fails.
 # Mismatches are collected instead of ending the run, so that the result line gives the whole shortfall.
 def flowing(env):
     env.output_flows = True
+    env.stop_on_mismatch = False
+
+
+def collecting(env):
     env.stop_on_mismatch = False
 
 
@@ -128,7 +142,10 @@ def copy_problems(copies):
     cut = [copy for copy in copies if is_cut(copy)]
     if cut:
         problems.append(f"{len({copy.crossing for copy in cut})} of {len({copy.crossing for copy in copies})} "
-                        f"crossings cut with the output flowing, first {describe(cut[0])}")
+                        f"crossings cut, first {describe(cut[0])}")
+    lost = [copy for copy in copies if copy.crossing_lost]
+    if lost:
+        problems.append(f"crossing_lost set in {len({copy.tag for copy in lost})} events")
     flagged = {copy.tag: copy.unexpected_truncation for copy in copies if copy.unexpected_truncation}
     if flagged:
         tag, bits = next(iter(flagged.items()))
@@ -146,6 +163,14 @@ async def lost_counters(env):
 def counter_problems(cap_drops, crossings_lost):
     return [f"{name} {value}" for name, value in (("RUN_CAP_DROPS", cap_drops), ("CROSSINGS_LOST", crossings_lost))
             if value]
+
+
+async def conclude(env, copies, problems):
+    for copy in copies:
+        if is_cut(copy):
+            report(env, describe(copy))
+    env.bench.check(not problems, "; ".join(problems))
+    await env.finish()
 
 
 async def dense_crossing(dut, latency):
@@ -172,12 +197,12 @@ async def dense_crossing(dut, latency):
     cap_drops, crossings_lost = await lost_counters(env)
     problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
     problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    if len(copies) != 1:
+        problems.append(f"{len(copies)} crossings in the events, expected 1")
     for copy in copies:
         report(env, f"{sent} records taken within {taken} crossings, {describe(copy)}, cap drops {cap_drops}, "
                     f"crossings lost {crossings_lost}")
-    bench.check(len(copies) == 1, f"{len(copies)} crossings in the events, expected 1")
-    bench.check(not problems, "; ".join(problems))
-    await env.finish()
+    await conclude(env, copies, problems)
 
 
 @cocotb.test()
@@ -193,6 +218,57 @@ async def dense_crossing_latency_496(dut):
 @cocotb.test()
 async def dense_crossing_latency_492(dut):
     await dense_crossing(dut, 492)
+
+
+# 128 records of one crossing exactly as the review wrote the case: the crossing lies 10 to 30 crossings after
+# ready, and the trigger comes 1 to 6 cycles after the trigger pointer reaches it
+async def dense_crossing_as_written(dut, latency):
+    name = f"dense_crossing_as_written_{latency}"
+    env = await started(dut, name, (latency + 260) * PHASES + 8000, latency=latency, window=1, setup=flowing)
+    bench = env.bench
+    rng = env.random
+
+    target = env.crossings_since_reset(bench.cycle) + rng.randint(*WRITTEN_TARGET_AFTER_READY)
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= target, 32 * PHASES, "target crossing")
+    for column in range(NUM_COLUMNS):
+        for index in range(DENSE_RECORDS_PER_COLUMN):
+            env.columns.send(column, random_payload(rng), stamp=target % NUM_SLOTS, phase=1 if index == 0 else None)
+    await bench.wait_until(env.columns.idle, 60 * PHASES, "records of the dense crossing taken")
+
+    delay = rng.randint(*WRITTEN_TRIGGER_DELAY)
+    tag = await trigger_crossing(env, target, phase=delay)
+    await env.drain(6000)
+
+    sent = NUM_COLUMNS * DENSE_RECORDS_PER_COLUMN
+    admitted = sum(1 for take in env.takes if take.decision == Decision.ADMIT)
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
+    problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    if [copy.tag for copy in copies] != [tag]:
+        problems.append(f"events of tags {[copy.tag for copy in copies]}, expected one of tag {tag}")
+    for copy in copies:
+        if copy.delivered != sent or copy.truncated:
+            problems.append(f"{copy.delivered} of {sent} records delivered, truncated {copy.truncated:#06x}")
+        report(env, f"crossing {target % NUM_SLOTS} at {target - env.crossings_since_reset(bench.ready_rise)} "
+                    f"crossings after ready, trigger {delay} cycles after the trigger pointer reached it, "
+                    f"{describe(copy)}, cap drops {cap_drops}, crossings lost {crossings_lost}")
+    await conclude(env, copies, problems)
+
+
+@cocotb.test()
+async def dense_crossing_as_written_500(dut):
+    await dense_crossing_as_written(dut, 500)
+
+
+@cocotb.test()
+async def dense_crossing_as_written_496(dut):
+    await dense_crossing_as_written(dut, 496)
+
+
+@cocotb.test()
+async def dense_crossing_as_written_492(dut):
+    await dense_crossing_as_written(dut, 492)
 
 
 class Feeder:
@@ -277,11 +353,7 @@ async def latency_drop(dut, name, source):
     report(env, f"{len(env.events.events)} events for {accepted} triggers accepted and {lost} lost, "
                 f"{len({copy.crossing for copy in slew_copies})} crossings closed in the slew, {len(cut)} of them "
                 f"cut, cap drops {cap_drops}, crossings lost {crossings_lost}")
-    for copy in copies:
-        if is_cut(copy):
-            report(env, describe(copy))
-    bench.check(not problems, "; ".join(problems))
-    await env.finish()
+    await conclude(env, copies, problems)
 
 
 @cocotb.test()
@@ -365,11 +437,7 @@ async def deadline_stress(dut):
                 f"{len({copy.crossing for copy in dense_copies})} of them in events, {len(env.events.events)} events, "
                 f"{len({copy.crossing for copy in copies if is_cut(copy)})} crossings cut, cap drops {cap_drops}, "
                 f"crossings lost {crossings_lost}")
-    for copy in copies:
-        if is_cut(copy):
-            report(env, describe(copy))
-    bench.check(not problems, "; ".join(problems))
-    await env.finish()
+    await conclude(env, copies, problems)
 
 
 # Poisson records made in phase 0 and stamped with that crossing, queued behind the column's earlier records
@@ -437,11 +505,7 @@ async def latency_drop_poisson(dut):
                 f"{len(env.events.events)} events, {len({copy.crossing for copy in copies})} crossings in them, "
                 f"{len({copy.crossing for copy in slew_copies})} closed in the slew of {slew_to - slew_from} "
                 f"crossings, {len(cut)} of them cut, cap drops {cap_drops}, crossings lost {crossings_lost}")
-    for copy in copies:
-        if is_cut(copy):
-            report(env, describe(copy))
-    bench.check(not problems, "; ".join(problems))
-    await env.finish()
+    await conclude(env, copies, problems)
 
 
 # the columns without a quota keep one record of the current crossing waiting, so admission never idles
@@ -513,14 +577,11 @@ async def dense_walks_latency_480(dut):
                 f"{len({copy.crossing for copy in copies})} crossings in them, "
                 f"{len({copy.crossing for copy in walk_copies})} of the {len(walks)} walks of {WALK_RECORDS} "
                 f"records, {len(cut)} crossings cut, cap drops {cap_drops}, crossings lost {crossings_lost}")
-    for copy in copies:
-        if is_cut(copy):
-            report(env, describe(copy))
 
     # a trigger that finds the queue full is lost as the model expects, so only the walks in events are checked
-    bench.check(walk_copies, "no walk in the events")
-    bench.check(not problems, "; ".join(problems))
-    await env.finish()
+    if not walk_copies:
+        problems.append("no walk in the events")
+    await conclude(env, copies, problems)
 
 
 @cocotb.test()
@@ -571,12 +632,9 @@ async def catch_up_only_when_behind(dut):
                 f"{len(env.events.events)} events for {accepted} triggers accepted and {lost} lost, event words in "
                 f"{busy:.1%} of the cycles, summary at most {lag} crossings after its crossing, cap drops {cap_drops}, "
                 f"crossings lost {crossings_lost}")
-    for copy in copies:
-        if is_cut(copy):
-            report(env, describe(copy))
-    bench.check(copies, "no crossing in the events")
-    bench.check(not problems, "; ".join(problems))
-    await env.finish()
+    if not copies:
+        problems.append("no crossing in the events")
+    await conclude(env, copies, problems)
 
 
 # Four takes a crossing, one per bank, bring the bank pointer back to the same bank for the first take of every
@@ -642,11 +700,127 @@ async def one_bank_crossing_latency_480(dut):
     if admitted != ONE_BANK_RECORDS:
         problems.append(f"the model admits {admitted} of {ONE_BANK_RECORDS} records of crossing {dense % NUM_SLOTS}")
     problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    if [copy.tag for copy in copies] != [tag]:
+        problems.append(f"events of tags {[copy.tag for copy in copies]}, expected one of tag {tag}")
     for copy in copies:
         report(env, f"{admitted} records of one crossing, each the first take of its crossing, "
                     f"{describe(copy)}, {'cut' if is_cut(copy) else 'not cut'}, cap drops {cap_drops}, "
                     f"crossings lost {crossings_lost}")
-    bench.check([copy.tag for copy in copies] == [tag], f"events of tags {[copy.tag for copy in copies]}, expected "
-                                                        f"one of tag {tag}")
-    bench.check(not problems, "; ".join(problems))
-    await env.finish()
+    await conclude(env, copies, problems)
+
+
+# Crossing A gets one record of column 0 in its phase 0, and each of the next 127 crossings A + k gets one record
+# of each of columns 4k to 4k + 3 in its phase 0, the first stamped A and the others A + k. Four takes a crossing
+# bring the bank pointer back to the bank of the first take, so A lists one record in one bank and 127 in the next.
+@cocotb.test()
+async def one_bank_crossing_as_written(dut):
+    name = "one_bank_crossing_as_written"
+    latency = ONE_BANK_LATENCY
+    env = await started(dut, name, (ONE_BANK_RECORDS + latency + 200) * PHASES + 12000, latency=latency, window=1,
+                        setup=flowing)
+    bench = env.bench
+    rng = env.random
+
+    dense = env.crossings_since_reset(bench.cycle) + 2
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= dense, 3 * PHASES, "crossing A")
+    env.columns.send(0, random_payload(rng), stamp=dense % NUM_SLOTS, phase=0)
+    for index in range(1, ONE_BANK_RECORDS):
+        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= dense + index, 2 * PHASES,
+                               f"crossing A + {index}")
+        low = (ONE_BANK_BATCH * index) % NUM_COLUMNS
+        for column in range(low, low + ONE_BANK_BATCH):
+            stamp = dense if column == low else dense + index
+            env.columns.send(column, random_payload(rng), stamp=stamp % NUM_SLOTS, phase=0)
+    await bench.wait_until(env.columns.idle, 4 * PHASES, "last records taken")
+
+    delay = rng.randint(*WRITTEN_TRIGGER_DELAY)
+    tag = await trigger_crossing(env, dense, phase=delay)
+    await env.drain(12000)
+
+    sent = 1 + (ONE_BANK_RECORDS - 1) * ONE_BANK_BATCH
+    admitted = sum(1 for take in env.takes if take.decision == Decision.ADMIT)
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
+    problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    if [copy.tag for copy in copies] != [tag]:
+        problems.append(f"events of tags {[copy.tag for copy in copies]}, expected one of tag {tag}")
+    for copy in copies:
+        if copy.delivered != ONE_BANK_RECORDS or copy.truncated:
+            problems.append(f"{copy.delivered} of {ONE_BANK_RECORDS} records delivered, "
+                            f"truncated {copy.truncated:#06x}")
+        report(env, f"{admitted} of {sent} records admitted, trigger {delay} cycles after the trigger pointer "
+                    f"reached crossing A, {describe(copy)}, cap drops {cap_drops}, crossings lost {crossings_lost}")
+    await conclude(env, copies, problems)
+
+
+# A dense crossing of eight columns every STALL_GAP crossings, each triggered once it closes. The receiver returns
+# no event credit from the trigger of the third dense crossing on for STALL_CROSSINGS crossings, which fills the
+# event buffer and takes several copies past their slot deadlines, where they are held with their entries.
+class DenseCrossings(Feeder):
+    def __init__(self, env):
+        super().__init__(env)
+        self.crossings = []
+
+    def _tick(self):
+        env = self.env
+        bench = env.bench
+        if not self.enabled or bench.in_reset or not bench.ready or bench.phase_of(bench.cycle + 1) != 0:
+            return
+        crossing = env.crossings_since_reset(bench.cycle + 1)
+        if self.crossings and crossing < self.crossings[-1] + STALL_GAP:
+            return
+        self.crossings.append(crossing)
+        for column in STALL_COLUMNS:
+            for _ in range(STALL_RECORDS_PER_COLUMN):
+                env.columns.send(column, random_payload(env.random), stamp=crossing % NUM_SLOTS)
+        cocotb.start_soon(trigger_when_closed(env, crossing))
+
+
+@cocotb.test()
+async def event_stall_across_deadlines(dut):
+    name = "event_stall_across_deadlines"
+    env = await started(dut, name, (STALL_LATENCY + STALL_FIRST_DENSE * STALL_GAP + STALL_CROSSINGS + STALL_AFTER
+                                     + 400) * PHASES + 20000, latency=STALL_LATENCY, window=1,
+                        threshold=STALL_THRESHOLD, setup=collecting)
+    bench = env.bench
+    dense = DenseCrossings(env)
+    dense.start()
+
+    # stall the event channel from the trigger of the third dense crossing on
+    await bench.wait_until(lambda: len(dense.crossings) > STALL_FIRST_DENSE, (STALL_FIRST_DENSE + 2) * STALL_GAP
+                           * PHASES, "third dense crossing")
+    third = dense.crossings[STALL_FIRST_DENSE - 1]
+    await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle)) >= third,
+                           (STALL_LATENCY + 8) * PHASES, "trigger pointer at the third dense crossing")
+    env.receiver.withhold(CHANNEL_EVENT)
+    stalled = env.crossings_since_reset(bench.cycle)
+    await bench.wait_crossings(STALL_CROSSINGS)
+    env.receiver.withhold(CHANNEL_EVENT, False)
+    await bench.wait_crossings(STALL_AFTER)
+    dense.stop()
+    await bench.wait_until(env.columns.idle, 30 * PHASES, "dense records taken")
+    await bench.wait_until(lambda: env.timeline.trigger_pointer(env.crossings_since_reset(bench.cycle))
+                           > dense.crossings[-1], (STALL_LATENCY + 8) * PHASES, "last dense crossing closed")
+    await env.drain(20000)
+
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    accepted = (await env.read(ADDRESS_TRIGGERS_ACCEPTED)).read_data
+    lost = (await env.read(ADDRESS_TRIGGERS_LOST)).read_data
+    refused = [take.time.crossing for take in env.takes if take.decision == Decision.REFUSE]
+    refused_before = sum(1 for crossing in refused if crossing < stalled)
+    admitted = sum(1 for take in env.takes if take.decision == Decision.ADMIT)
+    past_deadline = [copy for copy in copies if copy.summary_lag >= NUM_SLOTS - 4]
+    problems = copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    if not env.model.hold_spans:
+        problems.append("no covered crossing was released at its slot deadline before its summary, so none was held")
+    if len(copies) != len(dense.crossings):
+        problems.append(f"{len(copies)} dense crossings in the events, {len(dense.crossings)} sent")
+    report(env, f"event channel stalled from crossing {stalled} for {STALL_CROSSINGS} crossings, "
+                f"{len(dense.crossings)} dense crossings, {len(env.events.events)} events for {accepted} triggers "
+                f"accepted and {lost} lost, {len(past_deadline)} summaries after the slot deadline, "
+                f"{len(env.model.hold_spans)} releases that may be holds, {admitted} records admitted and "
+                f"{len(refused)} refused, {refused_before} of them before the stall, cap drops {cap_drops}, "
+                f"crossings lost {crossings_lost}")
+    await conclude(env, copies, problems)
