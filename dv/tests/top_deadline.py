@@ -165,6 +165,16 @@ def counter_problems(cap_drops, crossings_lost):
             if value]
 
 
+def single_event_problems(copies, tag, records):
+    problems = []
+    if [copy.tag for copy in copies] != [tag]:
+        problems.append(f"events of tags {[copy.tag for copy in copies]}, expected one of tag {tag}")
+    for copy in copies:
+        if copy.delivered != records or copy.truncated:
+            problems.append(f"{copy.delivered} of {records} records delivered, truncated {copy.truncated:#06x}")
+    return problems
+
+
 async def conclude(env, copies, problems):
     for copy in copies:
         if is_cut(copy):
@@ -220,8 +230,8 @@ async def dense_crossing_latency_492(dut):
     await dense_crossing(dut, 492)
 
 
-# 128 records of one crossing exactly as the review wrote the case: the crossing lies 10 to 30 crossings after
-# ready, and the trigger comes 1 to 6 cycles after the trigger pointer reaches it
+# 128 records of one crossing 10 to 30 crossings after ready, triggered 1 to 6 cycles after the trigger pointer
+# reaches it
 async def dense_crossing_as_written(dut, latency):
     name = f"dense_crossing_as_written_{latency}"
     env = await started(dut, name, (latency + 260) * PHASES + 8000, latency=latency, window=1, setup=flowing)
@@ -245,11 +255,8 @@ async def dense_crossing_as_written(dut, latency):
     cap_drops, crossings_lost = await lost_counters(env)
     problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
     problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
-    if [copy.tag for copy in copies] != [tag]:
-        problems.append(f"events of tags {[copy.tag for copy in copies]}, expected one of tag {tag}")
+    problems += single_event_problems(copies, tag, sent)
     for copy in copies:
-        if copy.delivered != sent or copy.truncated:
-            problems.append(f"{copy.delivered} of {sent} records delivered, truncated {copy.truncated:#06x}")
         report(env, f"crossing {target % NUM_SLOTS} at {target - env.crossings_since_reset(bench.ready_rise)} "
                     f"crossings after ready, trigger {delay} cycles after the trigger pointer reached it, "
                     f"{describe(copy)}, cap drops {cap_drops}, crossings lost {crossings_lost}")
@@ -743,12 +750,8 @@ async def one_bank_crossing_as_written(dut):
     cap_drops, crossings_lost = await lost_counters(env)
     problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
     problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
-    if [copy.tag for copy in copies] != [tag]:
-        problems.append(f"events of tags {[copy.tag for copy in copies]}, expected one of tag {tag}")
+    problems += single_event_problems(copies, tag, ONE_BANK_RECORDS)
     for copy in copies:
-        if copy.delivered != ONE_BANK_RECORDS or copy.truncated:
-            problems.append(f"{copy.delivered} of {ONE_BANK_RECORDS} records delivered, "
-                            f"truncated {copy.truncated:#06x}")
         report(env, f"{admitted} of {sent} records admitted, trigger {delay} cycles after the trigger pointer "
                     f"reached crossing A, {describe(copy)}, cap drops {cap_drops}, crossings lost {crossings_lost}")
     await conclude(env, copies, problems)
