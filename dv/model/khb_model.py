@@ -39,21 +39,23 @@ checks the output.  The free points are these:
 * the order of records of one crossing in an event (bank interleave and
   column order) is free, so records are compared per crossing as a multiset.
 * which records a run cap drops is free; exactly ``count - cap`` records of
-  the run are missing and their columns are flagged.  The cap is that of
-  the window of the first trigger covering the crossing.
+  the run are missing and their columns are flagged.  The cap is the one
+  that the first trigger covering the crossing gave its new runs, the
+  largest step up to 256/W at which all runs of its event fit the event
+  buffer.
 * a covered crossing released at or after its slot deadline before the
   first summary covering it has been seen may have been held.  Its usage
-  then comes back with its held return, whose cycle h is not seen.  Takes
-  may see group k from the release as usual, and must see it from cycle
-  h + k, with h bounded from above by the first cycle that is at least
-  ``RELEASE_SPACING + HELD_SLACK`` cycles after the start of the hold, of
-  every later release and of the previous held return, not before that
-  summary, and in which the oldest unreleased crossing cannot be due yet
-  (its settle phase after the trigger pointer passed it has not come).
-  ``HELD_SLACK`` allows for a splice that waits behind an append.  The
-  bound needs the reported expiry moves, and without them the usage stays
-  open.  No copy is ever cut and no crossing is lost, so ``crossing_lost``
-  and CROSSINGS_LOST stay zero.  A pass of the accounting audit that meets
+  then comes back with its held return, which starts in a phase 3 (cycle
+  h) once the copy is complete, with no release started in that phase 3
+  or in the phases 6 to 2 before it, and one crossing after the previous
+  return at the earliest.  The copy completes before that summary, whose
+  cycle is all the model knows of it, so takes may see group k from the
+  release as usual, and must see it from cycle h + k, with h the first
+  such phase 3 from the summary on.  The bound needs the reported expiry
+  moves, and without them the usage stays open.  While a return may start
+  in phase 3, no release is sure to start in phase 4 of that crossing.  No
+  copy is ever cut and no crossing is lost, so ``crossing_lost`` and
+  CROSSINGS_LOST stay zero.  A pass of the accounting audit that meets
   a possible hold is not trusted, so reloads and repairs move to the next
   pass without one.  With ``output_flows`` set, the test states that the
   output never stalls the event buffer, and an event word that leaves the
@@ -168,7 +170,8 @@ CHANNEL_SERVICE = 1
 
 EXPIRY_DELAY = 3
 RELEASE_SPACING = 4
-HELD_SLACK = 2
+RETURN_PHASE = 3
+RETURN_CLEAR = 5
 GATE_DELAY = 2
 RELEASE_GROUP = 4
 RELEASE_GROUPS = NUM_COLUMNS // RELEASE_GROUP
@@ -392,7 +395,7 @@ def record_stamp(record: int) -> int:
 
 INFINITY = float("inf")
 ALL_COLUMNS = (1 << NUM_COLUMNS) - 1
-RUN_CAPS = {1: 256, 2: 128, 3: 64, 4: 64}
+RUN_CAP_STEPS = (256, 128, 64, 32, 16, 8)
 
 
 @dataclass
@@ -496,6 +499,7 @@ class _Event:
         self.done_time = None
         self.loss = None
         self.pulses = None
+        self.cap = Range(RUN_CAP_STEPS[0], RUN_CAP_STEPS[0])
 
 
 @dataclass
@@ -584,6 +588,7 @@ class KhbModel:
         self.service_changes = [[] for _ in range(NUM_BANKS)]
         self.held = []
         self.last_held = None
+        self.release_starts = []
         self.hold_spans = []
         self.audit_origins = {}
         self.quarantined = 0
@@ -880,6 +885,8 @@ class KhbModel:
             return None
         for cycle in range(int(floor), limit + 1):
             phase = cycle % PHASES
+            if phase == RETURN_PHASE + 1 and self._return_may_start(cycle // PHASES):
+                continue
             if phase == SETTLE_PHASE or (phase in ADMISSION_PHASES and phase != CATCH_UP_PHASE
                                          and cycle not in self.take_cycles):
                 return cycle
@@ -995,37 +1002,36 @@ class KhbModel:
     def _held_bound(self, held: _Held, previous):
         """Latest cycle h in which the held return of ``held`` can start, None while it is not known.
 
-        The return waits for the copy, which is complete before the first summary covering the crossing, for
-        the end of the hold, of every later release and of the previous return, and for a cycle in which no
-        release is due.  The oldest unreleased crossing cannot be due before its settle phase after the trigger
-        pointer passed it, and it may be due from then until its release starts.
+        The return starts in the first phase 3 after the hold in which the copy is complete and no release
+        starts in that phase 3 or started in the phases 6 to 2 before it, one crossing after the previous return
+        at the earliest.  The copy is complete before the first summary covering the crossing.
         """
         slot = self.slots.get(held.crossing)
         if slot is None or slot.covers == 0:
             return held.start + GATE_DELAY
         if slot.copy_done is None or not self.expiry_monitored:
             return None
-        spacing = RELEASE_SPACING + HELD_SLACK
         if held.scan is None:
-            held.scan = max(slot.copy_done, held.start + spacing, -INFINITY if previous is None else previous + spacing)
-            held.following = held.crossing + 1
+            first = max(slot.copy_done, held.start + 1, -INFINITY if previous is None else previous + PHASES)
+            held.scan = _next_phase(int(first), RETURN_PHASE)
         known = max(self.now, -INFINITY if self.expiry_horizon is None else self.expiry_horizon) - EXPIRY_DELAY
-        cycle = held.scan
-        following = held.following
-        while cycle <= known:
-            start = self._release_start(following)
-            if start is not None and start <= cycle:
-                cycle = max(cycle, start + spacing)
-                following += 1
-                continue
-            if cycle < self._early_return(following):
-                return int(cycle)
-            if start is None:
-                break
-            cycle = start
-        held.scan = cycle
-        held.following = following
+        ahead = [move - EXPIRY_DELAY for move in self.moves_ahead]
+        while held.scan <= known:
+            first = held.scan - RETURN_CLEAR
+            low = bisect.bisect_left(self.release_starts, first)
+            clear = low == len(self.release_starts) or self.release_starts[low] > held.scan
+            if clear and not any(first <= start <= held.scan for start in ahead):
+                return held.scan
+            held.scan += PHASES
         return None
+
+    def _return_may_start(self, crossing: int) -> bool:
+        """A held return may start in phase 3 of ``crossing``, which keeps release out of its phase 4."""
+        cycle = crossing * PHASES + RETURN_PHASE
+        for start, end, _ in self.hold_spans:
+            if start < cycle and (end is None or cycle <= end - RELEASE_GROUPS):
+                return True
+        return False
 
     def _advance_held(self, cycle: int) -> None:
         previous = None if self.last_held is None else self.last_held.bound
@@ -1393,6 +1399,7 @@ class KhbModel:
         event.pulses = pulses
         if event.loss is not None:
             self.losses.append(event.loss)
+        event.cap = self._new_run_cap(event)
         for covered in event.crossings:
             slot = self._slot(covered)
             slot.covers += 1
@@ -1489,6 +1496,7 @@ class KhbModel:
             self._error(cycle, f"crossing {crossing & CROSSING_MASK} released in cycle {start}, "
                         f"due in cycle {latest}")
         self.released_seen[crossing] = start + EXPIRY_DELAY
+        bisect.insort(self.release_starts, start)
         self.expiry_advances += 1
         self._advance_releases(cycle)
 
@@ -2230,15 +2238,47 @@ class KhbModel:
         return False
 
     def _cap_range(self, slot: _Slot) -> Range:
-        """Cap of the first trigger that covers the crossing, or of each one that may be it."""
+        """Cap that the first trigger covering the crossing gave its run, or that each one that may be it gave."""
         caps = []
         for event in slot.covering:
             if event.done_time == -INFINITY:
                 continue
-            caps.append(RUN_CAPS[event.trigger.window])
+            caps += [event.cap.low, event.cap.high]
             if event.accepted:
                 break
-        return _range_of(caps or [RUN_CAPS[1]])
+        return _range_of(caps or [RUN_CAP_STEPS[0]])
+
+    def _new_run_cap(self, event: _Event) -> Range:
+        """Cap of the runs that a trigger starts, so that every run of its event fits the event buffer together.
+
+        A crossing that only a trigger still open covers may be a shared run or a new one, so it counts as the
+        one that suits each bound.
+        """
+        window = event.trigger.window
+        shared_low = shared_high = 0
+        new = 0
+        open_runs = []
+        for crossing in event.crossings:
+            slot = self._slot(crossing)
+            earlier = [other for other in slot.covering if other.done_time != -INFINITY]
+            if not earlier:
+                new += 1
+            elif any(other.accepted for other in earlier):
+                cap = self._cap_range(slot)
+                shared_low += cap.low
+                shared_high += cap.high
+            else:
+                open_runs.append(self._cap_range(slot))
+
+        def largest(shared, share):
+            for cap in RUN_CAP_STEPS:
+                total = shared + new * cap + sum(share(run, cap) for run in open_runs)
+                if cap * window <= EVENT_BUFFER_DEPTH and total <= EVENT_BUFFER_DEPTH:
+                    return cap
+            return RUN_CAP_STEPS[-1]
+
+        return Range(largest(shared_high, lambda run, cap: max(run.high, cap)),
+                     largest(shared_low, lambda run, cap: min(run.low, cap)))
 
     def _complete(self, event: _Event, cycle: int) -> None:
         self._provisional_relax(cycle)
@@ -2550,6 +2590,10 @@ def _admit(column, usage, slot_count, quota, threshold, capacity, trusted=True):
     else:
         passed = held << (THRESHOLD_UNITY - threshold) < free
     return None if passed else "threshold"
+
+
+def _next_phase(cycle: int, phase: int) -> int:
+    return cycle + (phase - cycle) % PHASES
 
 
 def _multiset(items):

@@ -629,6 +629,45 @@ def test_held_usage_returns_after_the_copy():
     assert model.errors == []
 
 
+def test_held_return_waits_for_a_phase_3_clear_of_releases():
+    model = held_model()
+    moves = backlog_moves()
+    model.expiry_advanced(Time(518, 3))
+
+    # the copy is complete by (519, 0), but releases start every four cycles up to (524, 0) and in (524, 5), so
+    # the first phase 3 with none in the six cycles up to it is that of crossing 525
+    model.output_credit(Time(518, 4), CHANNEL_EVENT)
+    assert model.output_word(Time(518, 5), CHANNEL_EVENT, encode_header(0x5A, 10, 1)) == []
+    model.output_credit(Time(518, 6), CHANNEL_EVENT)
+    model.expiry_advanced(moves[11])
+    summary = encode_summary(0x5A, False, False, False, 1, 0)
+    assert model.output_word(Time(519, 0), CHANNEL_EVENT, summary) == []
+    for crossing in range(12, 24):
+        model.expiry_advanced(moves[crossing])
+    model.expiry_reported(Time(525, 6))
+    decisions = []
+    for phase in (2, 3):
+        model.send(Time(525, phase), 0, record(phase, 525))
+        take = model.take(Time(525, phase), 0)
+        decisions.append(take.decision)
+        if take.decision is Decision.EITHER:
+            model.resolve(take, False)
+    assert decisions == [Decision.EITHER, Decision.ADMIT]
+    assert model.errors == []
+
+
+def test_run_cap_after_a_window_change():
+    # a window of 2 covers crossings 10 and 11 with caps of 128, and a window of 4 from crossing 11 then leaves
+    # 128 of the event buffer to its three new runs
+    model = fresh(latency=4)
+    model.apb_write(Time(0, 1), ADDRESS_WINDOW, 2)
+    assert model.trigger(Time(14, 2), 0x01).crossing == 10
+    model.apb_write(Time(14, 3), ADDRESS_WINDOW, 4)
+    assert model.trigger(Time(15, 2), 0x02).crossing == 11
+    caps = [[(cap.low, cap.high) for cap in expected.cap] for expected in model.expected_events()]
+    assert caps == [[(128, 128)] * 2, [(128, 128)] + [(32, 32)] * 3]
+
+
 def test_hold_untrusts_the_audit():
     # a release with uncorrectable column counts returns nothing, and the audit restores the usage only in a
     # pass that meets no hold
