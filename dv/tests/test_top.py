@@ -115,6 +115,7 @@ CASES = [
     ("top_deadline", "dense_crossing_as_written_492"),
     ("top_deadline", "one_bank_crossing_as_written"),
     ("top_deadline", "event_stall_across_deadlines"),
+    ("top_deadline", "slot_reused_while_held"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),

@@ -827,3 +827,43 @@ async def event_stall_across_deadlines(dut):
                 f"{len(refused)} refused, {refused_before} of them before the stall, cap drops {cap_drops}, "
                 f"crossings lost {crossings_lost}")
     await conclude(env, copies, problems)
+
+
+# The copy of a dense crossing T at latency 500 outlives its slot deadline, so T is held while the write pointer
+# comes round to its slot again. One record is stamped with each of the crossings T + 509 to T + 516, and the
+# slot of T + 512 takes its record while the lists of T wait for their return.
+@cocotb.test()
+async def slot_reused_while_held(dut):
+    name = "slot_reused_while_held"
+    latency = 500
+    env = await started(dut, name, (latency + 300) * PHASES + 8000, latency=latency, window=1, setup=flowing)
+    bench = env.bench
+    rng = env.random
+
+    target = env.crossings_since_reset(bench.cycle) + 2
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= target, 3 * PHASES, "target crossing")
+    for column in range(NUM_COLUMNS):
+        for index in range(DENSE_RECORDS_PER_COLUMN):
+            env.columns.send(column, random_payload(rng), stamp=target % NUM_SLOTS, phase=1 if index == 0 else None)
+    await bench.wait_until(env.columns.idle, 60 * PHASES, "records of the dense crossing taken")
+    tag = await trigger_crossing(env, target, phase=2)
+
+    later = range(target + NUM_SLOTS - 3, target + NUM_SLOTS + 5)
+    for crossing in later:
+        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= crossing, 20 * PHASES,
+                               f"crossing {crossing}")
+        env.columns.send(crossing % NUM_COLUMNS, random_payload(rng), phase=0)
+    await env.drain(6000)
+
+    sent = NUM_COLUMNS * DENSE_RECORDS_PER_COLUMN + len(later)
+    admitted = sum(1 for take in env.takes if take.decision == Decision.ADMIT)
+    copies = crossing_copies(env)
+    cap_drops, crossings_lost = await lost_counters(env)
+    problems = [] if admitted == sent else [f"the model admits {admitted} of {sent} records"]
+    problems += copy_problems(copies) + counter_problems(cap_drops, crossings_lost)
+    problems += single_event_problems(copies, tag, NUM_COLUMNS * DENSE_RECORDS_PER_COLUMN)
+    for copy in copies:
+        report(env, f"{describe(copy)}, records stamped with crossings {later.start % NUM_SLOTS} to "
+                    f"{(later.stop - 1) % NUM_SLOTS} sent meanwhile, cap drops {cap_drops}, "
+                    f"crossings lost {crossings_lost}")
+    await conclude(env, copies, problems)
