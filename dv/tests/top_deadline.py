@@ -58,7 +58,6 @@ STALL_RECORDS_PER_COLUMN = 12
 STALL_GAP = 16
 STALL_FIRST_DENSE = 3
 STALL_CROSSINGS = 100
-STALL_THRESHOLD = 6
 STALL_AFTER = 40
 
 
@@ -785,7 +784,7 @@ async def event_stall_across_deadlines(dut):
     name = "event_stall_across_deadlines"
     env = await started(dut, name, (STALL_LATENCY + STALL_FIRST_DENSE * STALL_GAP + STALL_CROSSINGS + STALL_AFTER
                                      + 400) * PHASES + 20000, latency=STALL_LATENCY, window=1,
-                        threshold=STALL_THRESHOLD, setup=collecting)
+                        setup=collecting)
     bench = env.bench
     dense = DenseCrossings(env)
     dense.start()
