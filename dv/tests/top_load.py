@@ -146,8 +146,10 @@ async def credits_withheld(dut):
     report(env, f"triggers accepted {accepted} lost {lost}, events {len(env.events.events)}, "
                 f"crossings lost {crossings_lost}")
     bench.check(len(env.events.events) == accepted == sent, f"{len(env.events.events)} events for {accepted} triggers")
-    flagged = sum(1 for event in env.events.events if event.summary.crossing_lost or event.summary.truncated)
-    bench.check(flagged > 0, "no event truncated after 600 crossings without credits")
+    # copies that outlive their slots are held, so every event carries all of its admitted records
+    marked = sum(1 for event in env.events.events if event.summary.crossing_lost)
+    bench.check(marked == 0 and crossings_lost == 0, f"{marked} events with a lost crossing, CROSSINGS_LOST "
+                                                     f"{crossings_lost}")
     await env.finish()
 
 

@@ -130,8 +130,9 @@ async def descriptors_long_stall(dut):
     report(env, f"{len(env.events.events)} events for {accepted} triggers, crossings lost {lost}, "
                 f"{flagged} events truncated or with a lost crossing")
     bench.check(len(env.events.events) == accepted, f"{len(env.events.events)} events for {accepted} triggers")
-    # 32 windows of 4 crossings hold more records than the event buffer, so the deadline must cut some
-    bench.check(flagged > 0, "no event truncated after a stall of 600 crossings")
+    # 32 windows of 4 crossings hold more records than the event buffer, so copies are held past their deadlines
+    marked = sum(1 for event in env.events.events if event.summary.crossing_lost)
+    bench.check(marked == 0 and lost == 0, f"{marked} events with a lost crossing, CROSSINGS_LOST {lost}")
     await env.finish()
 
 
