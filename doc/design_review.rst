@@ -534,6 +534,76 @@ cycles without a take to hold with a bank read every two cycles.
        proof (``make formal``, ``reader_copy``) and the upset cases of
        ``top_upsets`` and ``top_upset_target``.
 
+Review of held crossings
+------------------------
+
+Held crossings let a copy outlive its slot. The reader keeps the slot word of
+every run, release clears the slot of a crossing whose copy is not complete at
+its deadline without returning its entries, and returns them once the copy
+ends. The plan was reviewed from the requirements, the architecture and the
+specification alone, before the rules below were settled, and gave the HD
+rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - HD-1
+     - WINDOW is 2 for a trigger A at crossing x−1 and 4 for a trigger B at x.
+       Run x keeps the cap 128 of A and runs x+1 to x+3 take 64 each, so B
+       needs 320 records of the 256-record event buffer. A walk waits while
+       the buffer is full and only B can free it, so the event channel stops
+       for good. The deadline cut used to break this loop.
+     - serious
+     - The new runs of a trigger take the largest power of two up to 256/W
+       at which the caps of all its runs add up to at most 256 (32 for B). A
+       cap is kept per run.
+     - ``dv/unit/matcher`` case ``window_change_caps``, and the matcher
+       checker's assertion that every event's caps fit the buffer.
+   * - HD-2
+     - At latency 500 with every column backlogged, seven closed crossings
+       become due behind a held one, and release, served only in the settle
+       phase, never clears that backlog. A return that waits until no release
+       is due never starts, so the held entries and usage never come back.
+     - serious
+     - A return starts in phase 3, clear of the usage groups of releases that
+       start in phases 6 to 3, and release starts nothing in phase 4 after it.
+       A settle-phase release is never held back.
+     - ``dv/unit/admission`` cases ``held_return_under_release_backlog`` and
+       ``held_return_after_release_in_phase_2``, ``_5`` and ``_6``.
+   * - HD-3
+     - usage(c) was defined over crossings not yet released, but a held
+       crossing is released from the index and keeps its usage, so a column
+       at its quota could be admitted by the definition.
+     - minor
+     - usage(c) counts held crossings until their return, in the shared count
+       as well.
+     - ``top_deadline::event_stall_across_deadlines`` (pool test next to held
+       usage).
+   * - HD-4
+     - Events were defined by 9-bit stamps, so a trigger 512 crossings after a
+       held crossing would cover the records of both, and the header rule in
+       offsets from the expiry pointer fails for a crossing behind it.
+     - minor
+     - An event holds the records admitted for the crossings of its window,
+       and the header waits for trigger − T ≥ W − 1 or the end of the copy
+       of its last crossing.
+     - ``top_deadline::slot_reused_while_held``.
+   * - HD-5
+     - No audit pass is trusted while a crossing is held. If the output is
+       throttled at latency 500 so that some crossing is held in every pass,
+       usage lost to a double error in a slot's column counts is not restored
+       and a column can be refused below its reserve.
+     - minor
+     - None in this design. Adding held crossings to the sums would need the
+       kept column counts in the audit. The README lists it as a known issue.
+     - ``dv/unit/scrubber`` case ``untrusted_pass_with_hold``.
+
 Cluster compressor
 ------------------
 
