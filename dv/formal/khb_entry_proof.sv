@@ -123,10 +123,10 @@ module khb_entry_proof
       .copy_index(copy_run[RUN_INDEX_W-1:0]),
       .fetch_run(fetch_run),
       .fetch_crossing(fetch_crossing),
-      .fetch_window_less_one('0),
+      .fetch_cap_code('0),
       .stage_index(stage_index),
       .stage_crossing(stage_crossing),
-      .stage_window_less_one('0),
+      .stage_cap_code('0),
       .run_done(run_done),
       .run_start(),
       .next_run_start(),
@@ -359,21 +359,25 @@ module khb_entry_proof
   end
 
   // holds and held returns in order
-  // A splice comes from the latest load of release, the read data of a release or the held
-  // word of a return, because a new load waits for every splice of the previous one.
+  // The splice of a held return can wait behind appends while the next release splices, so a
+  // splice of the followed bank belongs to the return only if it is of the list that the return
+  // took and has not spliced yet.
   logic [HOLD_TAG_W-1:0] hold_tag_next;
   logic [HOLD_TAG_W-1:0] return_tag_next;
   logic [HOLD_TAG_W-1:0] return_tag;
   logic held_return;
-  logic return_source;
+  logic return_open;
+  list_t return_list;
+  logic splice_returned;
 
   assign held_return = held_valid && held_ready;
+  assign splice_returned = return_open && splice_list[tracked_bank] == return_list;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_tag_next <= '0;
       return_tag_next <= '0;
-      return_source <= 1'b0;
+      return_open <= 1'b0;
     end else begin
       if (hold_taken) begin
         hold_tag_next <= hold_tag_next + 1'b1;
@@ -381,9 +385,11 @@ module khb_entry_proof
       if (held_return) begin
         return_tag_next <= return_tag_next + 1'b1;
         return_tag <= return_tag_next;
-        return_source <= 1'b1;
-      end else if (u_harness.u_release.data_stage) begin
-        return_source <= 1'b0;
+        return_list <= u_harness.gate_bus.held_list[tracked_bank];
+        return_open <= !u_harness.gate_bus.held_list_bad[tracked_bank] &&
+            u_harness.gate_bus.held_list[tracked_bank].count != '0;
+      end else if (splice_grant[tracked_bank] && splice_returned) begin
+        return_open <= 1'b0;
       end
     end
   end
@@ -398,7 +404,7 @@ module khb_entry_proof
   assign tracked_append = append_valid[tracked_bank] && append_entry[tracked_bank] == tracked_entry;
   assign tracked_pop = pop_grant[tracked_bank] && pop_entry[tracked_bank] == tracked_entry;
   assign splice_of_owner = listed &&
-      (return_source ? held && tag == return_tag : !held && owner == splice_crossing);
+      (splice_returned ? held && tag == return_tag : !held && owner == splice_crossing);
   assign tracked_splice = splice_grant[tracked_bank] && splice_of_owner;
   assign tracked_end_spliced = splice_grant[tracked_bank] &&
       (splice_list[tracked_bank].head == tracked_entry ||
