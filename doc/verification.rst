@@ -859,11 +859,11 @@ it. It asserts the following:
 - a held return is taken only while a crossing is held.
 
 The wrapper numbers holds and held returns in order. The entry takes the
-number of a hold of its crossing while it is listed, and a splice that follows
-a held return frees it only if it carries the number of that return. A splice
-belongs to the latest load of release, the read data of a release or the
-offered lists of a held return, because a new load waits for every splice of
-the previous one.
+number of a hold of its crossing while it is listed, and a splice of the held
+return frees it only if it carries the number of that return. Because the
+splice of a held return can wait behind appends while the next release
+splices, a splice belongs to the held return only if it is of the list that
+the return took for the bank and that has not been spliced yet.
 
 In simulation, ``khb_entry_checker`` asserts the same of every entry for
 pops, appends, reads, walks, holds and splices.
