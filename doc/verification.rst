@@ -628,10 +628,10 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - 206 s
    * - ``entry_hold_cycle``
      - One entry is appended and read, its crossing is held, and the held
-       return splices it, within the depth of ``entry_release``.
+       return splices it.
      - smtbmc yices
-     - cover reached at step 49, within depth 50
-     - 194 s
+     - cover reached at step 51, within depth 64
+     - 200 s
    * - ``scrub_writeback``
      - A write-back of the data or link scrub pipeline never changes the
        value stored in its word.
@@ -873,8 +873,8 @@ Three bounded tasks check these assertions. ``entry_owner`` starts at reset.
 rises, and ``entry_scrub`` also turns on the walkers and reports single upsets
 on link reads. The cover tasks ``entry_cycle`` and ``entry_scrub_cycle`` start
 there too and show that the depths of ``entry_release`` and ``entry_scrub``
-take in a full write-to-release cycle, and ``entry_hold_cycle`` shows the
-same for a held crossing. The depths and run times are in the table above.
+take in a full write-to-release cycle. ``entry_hold_cycle`` shows the cycle
+of a held crossing, which is longer. The depths and run times are in the table above.
 The entry tasks were timed two at a time on a shared machine.
 
 Start at ready
@@ -922,13 +922,13 @@ popped again about 14 crossings later.
 
 ``entry_hold_cycle`` runs the same with the slot deadline left free, and its
 cover asks for a splice of the entry by a held return after a read. It is
-reached 49 cycles after ``ready`` rises. The entry is appended after 9 cycles
+reached 51 cycles after ``ready`` rises. The entry is appended after 9 cycles
 and read after 41. Its crossing is held after 44, when the walk has ended but
-the copy is not yet complete, the held return is taken after 48 and the
-splice follows after 49. ``entry_release`` and ``entry_scrub`` (50 cycles from
-the rise of ``ready``) therefore take in a hold and its return.
-``entry_owner`` ends 46 cycles after the rise, after the hold but before its
-return.
+the copy is not yet complete. The held return waits for phase 3 of the next
+crossing and is taken after 50, and the splice follows after 51.
+``entry_release`` and ``entry_scrub`` (50 cycles from the rise of ``ready``)
+and ``entry_owner`` (46 cycles) therefore take in a hold, but not the held
+return of a list.
 
 The following is not reached by any depth of the entry proofs:
 
@@ -1376,9 +1376,10 @@ What the proofs leave out
 - The index, admission, release and reader side of the ghost harness's
   environment is asserted in simulation only, and the whole path from
   admission to release is bounded to 84 cycles from reset, in which a
-  crossing list never holds more than one entry in a bank. A hold and its
-  return are reached, but not a walk of a held list or a held crossing whose
-  number is used again (see Write-to-release cycle).
+  crossing list never holds more than one entry in a bank. A hold is reached
+  in the bounded tasks and its return only in the cover task, and neither a
+  walk of a held list nor a held crossing whose number is used again is
+  reached (see Write-to-release cycle).
 - ``entry_scrub`` reaches 50 cycles after ``ready`` rises, the same depth as
   ``entry_release``, so its scrubs meet appends, pops, one walk and one
   release splice of each list, but no relink sweep. It rests on

@@ -1,7 +1,7 @@
 [options]
 mode cover
 timeout 600
-depth 50
+depth 64
 
 [engines]
 smtbmc yices
