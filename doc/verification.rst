@@ -619,13 +619,13 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        ``entry_release``.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 185 s
+     - 210 s
    * - ``entry_scrub_cycle``
      - The same cycle with the walkers of ``entry_scrub``, with a link
        write-back of the entry's word while it is listed.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 206 s
+     - 243 s
    * - ``entry_hold_cycle``
      - One entry is appended and read, its crossing is held, and the held
        return splices it.
