@@ -607,7 +607,7 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - The same, from the rise of ``ready``.
      - abc bmc3
      - bounded, depth 50
-     - 1,154 s
+     - 1,597 s
    * - ``entry_scrub``
      - The same, from the rise of ``ready``, with the data and link walkers
        of both banks and single upsets in link words.
@@ -876,6 +876,8 @@ there too and show that the depths of ``entry_release`` and ``entry_scrub``
 take in a full write-to-release cycle. ``entry_hold_cycle`` shows the cycle
 of a held crossing, which is longer. The depths and run times are in the table above.
 The entry tasks were timed two at a time on a shared machine.
+``entry_owner`` and ``entry_scrub`` were last run to the end at the RTL
+before held returns moved to phase 3, and their times are from that run.
 
 Start at ready
 ^^^^^^^^^^^^^^
