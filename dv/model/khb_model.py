@@ -1848,6 +1848,33 @@ class KhbModel:
             self.relax_walk = True
             self.relax_header = source == UPSET_TRIGGER_QUEUE
 
+    def kept_word_upset(self, time, crossing: int, name: str, bank: int | None, flipped_bits) -> None:
+        """The testbench flipped ``flipped_bits`` of one codeword of the slot word that the reader keeps for
+        ``crossing`` (absolute), at the end of ``time``.
+
+        ``name`` is ``list`` (with ``bank``), ``count`` or ``drop``.  Every read of the kept word counts one in
+        source 9, and how often the reader reads it is not specified, so the counter is left open.  Two flipped
+        bits act as the index codeword that the word holds: a list codeword stops the walk of that bank and
+        quarantines it, a column-count codeword returns no usage and a drop-mask codeword sets every truncation
+        bit.
+        """
+        cycle = self._cycle(time)
+        double = len(list(flipped_bits)) >= 2
+        address = ADDRESS_UNCORRECTABLE if double else ADDRESS_CORRECTED
+        self.counters[address + 4 * 9].add(cycle, INFINITY, 0, COUNTER_MAX)
+        if not double:
+            return
+        target = self._slot(crossing)
+        target.flag_may = True
+        if name == "list":
+            self.quarantine_may |= 1 << bank
+            target.walk_cut = cycle
+            target.walk_stops += 1
+        elif name == "count":
+            target.count_bad = True
+        else:
+            target.drop_bad = True
+
     def output_credit(self, time, channel: int) -> None:
         """``out_credit_event`` (channel 0) or ``out_credit_service`` high in ``time``.
 

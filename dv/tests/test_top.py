@@ -110,6 +110,12 @@ CASES = [
     ("top_deadline", "dense_walks_latency_480"),
     ("top_deadline", "catch_up_only_when_behind"),
     ("top_deadline", "one_bank_crossing_latency_480"),
+    # held crossings next to upsets, quarantine, audit and reset
+    ("top_hold", "hold_meets_quarantine"),
+    ("top_hold", "reset_while_held"),
+    ("top_hold", "kept_word_single_error"),
+    ("top_hold", "kept_word_double_error"),
+    ("top_hold", "audit_during_hold"),
     # randomized mixes on fixed seeds
     ("top_random", "random_sweep_amber"),
     ("top_random", "random_sweep_birch"),
@@ -137,13 +143,15 @@ ONLY = {
     "pointer_copies": (("default",), "the lite build has one copy of each triplicated register, so none is outvoted"),
     "shared_count_double_error": (("default",), "the lite build runs the same recount as shared_count_double_error_lite"),
     "shared_count_double_error_lite": (("lite",), "the default build runs the same recount as shared_count_double_error"),
+    "hold_meets_quarantine": (("default",), "the lite build has no scrubber, so the quarantined bank is never rebuilt"),
+    "audit_during_hold": (("default",), "the lite build has no audit to reload the usage counter"),
 }
 
 # cases that deposit upsets no decoder can see, run with the checks of the invariants they break turned off
 UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 
 # cases that deposit a double error in a usage counter, which the audit checker cannot see
-USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_intact"}
+USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_intact", "audit_during_hold"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
 KNOWN = {
