@@ -95,7 +95,11 @@ def stalled(env):
 
 
 class Plan:
-    """Crossings filled with records and triggered once each, in crossing order from the first run after reset."""
+    """Crossings filled with records and triggered once each.
+
+    Runs are allocated in crossing order from 0 after reset, so the plan's crossings hold runs 0 upward when no
+    crossing was covered before them.
+    """
 
     def __init__(self, env, dense):
         self.env = env
