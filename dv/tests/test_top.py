@@ -113,6 +113,7 @@ CASES = [
     # held crossings next to upsets, quarantine, audit and reset
     ("top_hold", "hold_meets_quarantine"),
     ("top_hold", "reset_while_held"),
+    ("top_hold", "slot_reused_while_held"),
     ("top_hold", "kept_word_single_error"),
     ("top_hold", "kept_word_double_error"),
     ("top_hold", "audit_during_hold"),
@@ -165,6 +166,16 @@ KNOWN = {
                               "flowing, or its walk past the run cap, which leaves records uncounted in RUN_CAP_DROPS",
     ("*", "one_bank_crossing_latency_480"): "the slot deadline cuts the walk of 128 records of one crossing in one "
                                             "bank at latency 480 with the output flowing",
+    ("*", "slot_reused_while_held"): "the entry ghost checker fails ghost_append_at_list_head on the first record "
+                                     "appended to a slot whose earlier crossing is still held, although the hold "
+                                     "cleared the slot",
+    ("*", "kept_word_double_error"): "the model returns the usage of a held crossing at its hold, so it expects the "
+                                     "column whose kept column counts broke to be admitted, and in the default build "
+                                     "the audit checker fails no_reload_without_lost_counts at the reload of that usage",
+    ("default", "hold_meets_quarantine"): "the model expects the rebuilt bank back in service within its sweep after the "
+                                          "release of the noted crossing, while a crossing held then is still waiting",
+    ("default", "audit_during_hold"): "the model expects the audit to reload the usage counter in a pass during which "
+                                      "crossings were held, and places releases next to a held return a cycle early",
 }
 
 

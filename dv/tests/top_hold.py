@@ -60,10 +60,11 @@ HELD_PASSES = 3
 RELOAD_PASSES = 4
 RELOAD_PROBES = 24
 
-# reset case
+# reset and slot reuse cases
 BACKGROUND_RATE = 0.08
 TRIGGER_RATE = 1 / 12
 TRAFFIC_CROSSINGS = 80
+REUSE_RECORDS = 4
 
 
 def kept_handle(dut, run):
@@ -365,41 +366,69 @@ async def hold_meets_quarantine(dut):
     await env.finish()
 
 
+async def start_at(env, crossing, feeder):
+    bench = env.bench
+    await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= crossing,
+                           (crossing - env.crossings_since_reset(bench.cycle) + 1) * PHASES, f"crossing {crossing}")
+    feeder.start()
+
+
+def crossing_problems(env, crossing, event, first_take):
+    """Records of one crossing outside the plan: its event must carry exactly the records admitted for it."""
+    admitted = Counter((take.column, take.record) for take in env.takes[first_take:]
+                       if take.crossing == crossing and take.decision is Decision.ADMIT)
+    seen = delivered(event, crossing)
+    if seen != admitted:
+        return [f"crossing {crossing % NUM_SLOTS}: {sum((admitted - seen).values())} admitted records missing and "
+                f"{sum((seen - admitted).values())} others sent"]
+    return []
+
+
 @cocotb.test()
 async def reset_while_held(dut):
     env = await started(dut, "reset_while_held", 60000, latency=LATENCY, window=1, setup=stalled)
     bench = env.bench
-    plan = await held_plan(env, 2)
 
-    # traffic and triggers go on around the held crossings until the reset
+    # traffic and triggers run around the held crossings until the reset, which comes before any slot of a held
+    # crossing is reused
+    env.receiver.withhold(CHANNEL_EVENT)
+    plan = Plan(env, 2)
+    await plan.fill()
     background = Traffic(env, [BACKGROUND_RATE] * NUM_COLUMNS)
     triggers = TriggerTraffic(env, TRIGGER_RATE)
-    background.start()
+    cocotb.start_soon(start_at(env, plan.dense[-1] + LATENCY - TRAFFIC_CROSSINGS, background))
+    await plan.trigger()
     triggers.start()
-    await bench.wait_crossings(4)
+    await wait_held(env, plan.dense[0])
+    held = [crossing % NUM_SLOTS for crossing in plan.crossings
+            if 0 < (env.expiry.last - crossing) % NUM_SLOTS < NUM_SLOTS // 2]
     before_events = len(env.events.events)
     before_records = {take.record for take in env.takes}
     before_tags = {fired.tag for fired in env.triggers.fired}
     bench.reset(4)
     await bench.wait_until(lambda: bench.in_reset, 4, "reset")
+    background.stop()
+    triggers.stop()
     env.receiver.withhold(CHANNEL_EVENT, False)
     await bench.wait_until(lambda: not bench.in_reset, 16, "reset released")
     await env.configure(latency=LATENCY, window=1, settle=False)
     await bench.wait_ready()
 
-    # after the reset a dense crossing is held again with the output flowing, then random traffic resumes
-    background.stop()
-    triggers.stop()
+    # after the reset the plan is held again with the output flowing, and random traffic follows its returns
     after = Plan(env, 1)
     await after.fill()
     await after.trigger()
     await wait_held(env, after.dense[0])
+    await after.wait_events(4000)
+    await bench.wait_crossings(4)
+    first_take = len(env.takes)
     background.start()
     triggers.start()
     await bench.wait_crossings(TRAFFIC_CROSSINGS)
     background.stop()
+    await bench.wait_crossings(LATENCY + 2)
     triggers.stop()
-    await env.drain(20000)
+    await env.drain(8000)
 
     later = env.events.events[before_events:]
     stale_records = [word.record for event in later for word, _ in event.records if word.record in before_records]
@@ -408,13 +437,62 @@ async def reset_while_held(dut):
     for crossing in after.crossings:
         problems += copy_problems(after, crossing) + clean_summary_problems(after, crossing)
         report(env, describe(after, crossing))
+    random_events = [event for event in later if event.tag not in after.tags.values()]
+    covered = {fired.tag: fired.trigger_crossing for fired in env.fired}
+    for event in random_events:
+        problems += crossing_problems(env, covered[event.tag], event, first_take)
+    random_records = sum(len(event.records) for event in random_events)
     lost = await crossings_lost(env)
-    report(env, f"reset with crossings {[crossing % NUM_SLOTS for crossing in plan.dense]} held, "
-                f"{len(later)} events after it, {len(stale_records)} records and {len(stale_tags)} tags from before "
-                f"the reset, CROSSINGS_LOST {lost}")
+    report(env, f"reset with crossings {held} held, {len(later)} events after it, {len(random_events)} of them for "
+                f"random triggers with {random_records} records, {len(stale_records)} records and {len(stale_tags)} "
+                f"tags from before the reset, CROSSINGS_LOST {lost}")
     bench.check(not stale_tags, f"events of triggers from before the reset: {stale_tags[:4]}")
     bench.check(not stale_records, f"records from before the reset sent after it: {stale_records[:4]}")
     bench.check(lost == 0, f"CROSSINGS_LOST {lost}")
+    bench.check(not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def slot_reused_while_held(dut):
+    env = await started(dut, "slot_reused_while_held", 60000, latency=LATENCY, window=1, setup=stalled)
+    bench = env.bench
+    env.receiver.withhold(CHANNEL_EVENT)
+    plan = Plan(env, 2)
+    await plan.fill()
+    await plan.trigger()
+    await plan.capture()
+
+    # records for the crossings that take the slots of the held crossings 512 crossings later
+    reused = [crossing + NUM_SLOTS for crossing in plan.crossings]
+    first_take = len(env.takes)
+    for crossing in range(reused[0] - 1, reused[-1] + 2):
+        await bench.wait_until(lambda: env.crossings_since_reset(bench.cycle) >= crossing,
+                               (crossing - env.crossings_since_reset(bench.cycle) + 1) * PHASES, f"crossing {crossing}")
+        if crossing == reused[0] - 1:
+            await wait_held(env, plan.dense[-1])
+        for column in env.random.sample(range(NUM_COLUMNS), REUSE_RECORDS):
+            env.columns.send(column, random_payload(env.random), stamp=crossing % NUM_SLOTS)
+    await bench.wait_until(env.columns.idle, 8 * PHASES, "records of the reused slots taken")
+    resumed = await resume(env, plan)
+
+    # the later crossings carry their own records only, although the stamps are those of the held crossings
+    tags = {crossing: await trigger_crossing(env, crossing, phase=2) for crossing in reused}
+    await env.drain(LATENCY * PHASES + 8000)
+
+    problems = []
+    for crossing in plan.crossings:
+        problems += copy_problems(plan, crossing) + clean_summary_problems(plan, crossing)
+        report(env, describe(plan, crossing))
+    for crossing, tag in tags.items():
+        event = next((event for event in env.events.events if event.tag == tag), None)
+        if event is None:
+            problems.append(f"no event for crossing {crossing % NUM_SLOTS}")
+            continue
+        problems += crossing_problems(env, crossing, event, first_take)
+        report(env, f"crossing {crossing} in the slot of held crossing {crossing - NUM_SLOTS}: "
+                    f"{sum(delivered(event, crossing).values())} records, truncated {event.summary.truncated:#06x}")
+    report(env, f"event credits back in cycle {env.now(resumed)}")
     bench.check(not problems, "; ".join(problems))
     await env.finish()
 
