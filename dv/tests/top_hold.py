@@ -55,6 +55,7 @@ PROBE_COLUMN = 3
 PROBE_QUOTA = DENSE_PER_COLUMN
 PROBE_GAP = 8
 USAGE_COLUMN = 5
+# both bits are clear in any usage below 2,048, so the stored usage reads 6,144 too high, above every quota
 USAGE_BITS = (11, 12)
 HELD_PASSES = 3
 RELOAD_PASSES = 4
@@ -180,13 +181,13 @@ async def wait_held(env, crossing):
 def check_kept_word(env, plan, crossing):
     """The kept word of the crossing's run must hold the codewords that its index slot held."""
     run = plan.run(crossing)
-    value = int(kept_handle(env.dut, run).value)
-    kept = kept_fields(value)
+    value = kept_handle(env.dut, run).value
+    env.bench.check(len(value) == KEPT_WIDTH, f"kept word of run {run} has {len(value)} bits")
+    kept = kept_fields(int(value))
     index, _ = plan.captured[crossing]
     differ = [name for name in KEPT_FIELDS if kept[name] != index[name] or index[name][0] != CLEAN]
     env.bench.check(not differ, f"kept word of run {run} differs from slot {crossing % NUM_SLOTS} in {differ}: "
                                 f"kept {kept}, index {index}")
-    return value
 
 
 def deposit_kept(env, plan, crossing, bits):
