@@ -356,9 +356,12 @@ async def hold_meets_quarantine(dut):
         problems += copy_problems(plan, crossing) + clean_summary_problems(plan, crossing)
         report(env, describe(plan, crossing))
     sweep_gap = restored - env.now(resumed)
+    held_in_bank = len(plan.captured[target][1].get(bank, []))
     report(env, f"link word of entry {entry} in bank {bank} broken in crossing {deposit_crossing}, quarantine seen "
-                f"in crossing {quarantine_crossing}, still waiting at crossing {stall_end}: {waiting}, back in "
+                f"in crossing {quarantine_crossing} with {held_in_bank} records of crossing {target % NUM_SLOTS} held "
+                f"in the bank, still waiting at crossing {stall_end}: {waiting}, back in "
                 f"service {sweep_gap} cycles after the event credits returned, CROSSINGS_LOST {lost}")
+    bench.check(held_in_bank, f"crossing {target % NUM_SLOTS} holds no record in bank {bank}")
     bench.check(waiting, f"bank {bank} rebuilt while crossing {target % NUM_SLOTS} was held")
     bench.check(sweep_gap >= BANK_DEPTH, f"bank {bank} back in service {sweep_gap} cycles after the held crossing "
                                          f"could first be returned, the relink sweep alone takes {BANK_DEPTH}")
