@@ -458,8 +458,8 @@ async def reset_while_held(dut):
 
 
 @cocotb.test()
-async def slot_reused_while_held(dut):
-    env = await started(dut, "slot_reused_while_held", 60000, latency=LATENCY, window=1, setup=stalled)
+async def held_slot_reuse_events(dut):
+    env = await started(dut, "held_slot_reuse_events", 60000, latency=LATENCY, window=1, setup=stalled)
     bench = env.bench
     env.receiver.withhold(CHANNEL_EVENT)
     plan = Plan(env, 2)
