@@ -177,10 +177,9 @@ KNOWN = {
     ("default", "random_sweep_cedar"): GHOST_HELD,
     ("lite", "random_sweep_cedar"): "the entry checker fails walk_reads_every_listed_entry after a crossing is held",
     ("default", "random_upsets_birch"): f"{LATE_HOLD}, and {GHOST_HELD}",
-    ("*", "held_slot_reuse_events"): GHOST_HELD,
-    ("*", "kept_word_double_error"): "pending",
-    ("default", "hold_meets_quarantine"): "pending",
-    ("default", "audit_during_hold"): "pending",
+    ("default", "kept_word_double_error"): "the audit checker fails no_reload_without_lost_counts when the audit "
+                                           "reloads the usage that a held return kept back because of an "
+                                           "uncorrectable kept column-count codeword",
 }
 
 
