@@ -504,7 +504,9 @@ usage of their columns in four groups, columns 4k to 4k+3 in cycle a+k.
 A take in cycle t is decided in cycle t+2, with the usage and shared counts of
 that cycle. They include every return issued up to cycle t+1 and every earlier
 take, so the take sees the return of group k exactly when t+2 ≥ a+1+k. The
-expiry pointer can be observed through the test access paths.
+expiry pointer and the number of held crossings can be observed through the
+test access paths. The number rises by one at the end of the start cycle of a
+hold and falls by one at the end of the start cycle h of a return.
 
 Trigger protocol
 ----------------
@@ -1343,6 +1345,7 @@ u_timebase.u_write_ptr.copy[i]                        write pointer copy i
 u_timebase.u_trigger_ptr.copy[i]                      trigger pointer copy i
 u_timebase.u_expiry_ptr.copy[i]                       expiry pointer copy i
 u_timebase.u_phase.copy[i]                            phase copy i
+u_release.held_count                                  crossings held and not yet returned, read only, not an upset target
 ===================================================== ========================================
 
 A slot word kept by the reader is 280 bits, from the high bits down: the

@@ -161,25 +161,13 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_intact", "audit_during_hold"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-GHOST_HELD = ("the entry ghost checker fails ghost_append_at_list_head once records are appended while a crossing "
-              "is held, first when the write pointer comes round to the slot of the held crossing")
-LATE_HOLD = "a hold due in phase 0 of the crossing at its slot deadline starts in a later cycle"
 KNOWN = {
-    ("*", "deadline_stress"): GHOST_HELD,
-    ("*", "slot_reused_while_held"): GHOST_HELD,
-    ("*", "event_stall_across_deadlines"): "a held crossing keeps its usage about 180 crossings after its copy "
-                                           "completed instead of returning it in the next phase 3, so admission "
-                                           "refuses records that it must admit, and " + GHOST_HELD,
-    ("*", "credits_withheld"): f"{LATE_HOLD}, and {GHOST_HELD}",
-    ("*", "descriptors_long_stall"): "while held crossings are returned, the release due in the settle phase of "
-                                     "each crossing starts in phase 6, and " + GHOST_HELD,
-    ("*", "random_sweep_birch"): GHOST_HELD,
-    ("default", "random_sweep_cedar"): GHOST_HELD,
-    ("lite", "random_sweep_cedar"): "the entry checker fails walk_reads_every_listed_entry after a crossing is held",
-    ("default", "random_upsets_birch"): f"{LATE_HOLD}, and {GHOST_HELD}",
-    ("default", "kept_word_double_error"): "the audit checker fails no_reload_without_lost_counts when the audit "
-                                           "reloads the usage that a held return kept back because of an "
-                                           "uncorrectable kept column-count codeword",
+    ("*", "random_sweep_birch"): "the model leaves REFUSED open after held crossings, because it cannot place their "
+                                 "returns",
+    ("default", "random_sweep_cedar"): "the model expects a release in phase 3 of a crossing in which a held return "
+                                       "starts",
+    ("lite", "random_sweep_cedar"): "the model leaves REFUSED open after held crossings, because it cannot place their "
+                                    "returns",
 }
 
 

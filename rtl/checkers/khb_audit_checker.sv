@@ -145,9 +145,20 @@ module khb_audit_checker
       reload_valid |-> walked == POSITION_W'(NUM_SLOTS) && in_order &&
       unknown_met == lost_after_walk);
 
+  // a held return whose kept column counts were uncorrectable returns no group
+  logic held_counts_lost_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_counts_lost_seen <= 1'b0;
+    end else if (return_held_before && !return_valid) begin
+      held_counts_lost_seen <= 1'b1;
+    end
+  end
+
   no_reload_without_lost_counts :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || usage_upsets)
-      reload_valid |-> counts_lost_seen);
+      reload_valid |-> counts_lost_seen || held_counts_lost_seen);
 
   int shared_sum;
 
