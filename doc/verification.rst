@@ -192,13 +192,15 @@ reports the raw figure from the close of the window.
 Copies at the slot deadline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases of ``dv/tests/top_deadline.py`` return every event credit as soon
-as its word arrives, so the output never stalls the event buffer and the
-specification allows no copy to be cut at the slot deadline. Every record of
-every event is compared with the model. A crossing that carries fewer than its
-admitted records below the run cap, or is marked lost, fails the case, as does
-a truncation bit that no refusal or run cap explains. RUN_CAP_DROPS and
-CROSSINGS_LOST must read zero unless the row says otherwise.
+The cases of ``dv/tests/top_deadline.py`` drive copies past their slot
+deadlines, where the crossing is held and copied from the slot word that the
+reader keeps. Unless the row says otherwise they return every event credit as
+soon as its word arrives. Every record of every event is compared with the
+model. A crossing that carries fewer than its admitted records below the run
+cap, or is marked lost, fails the case, as does a truncation bit that no
+refusal or run cap explains. RUN_CAP_DROPS and CROSSINGS_LOST must read zero
+unless the row says otherwise. Every case below except ``catch_up_only_when_behind``
+failed on the RTL that cut copies at the deadline.
 
 .. list-table::
    :header-rows: 1
@@ -256,6 +258,69 @@ CROSSINGS_LOST must read zero unless the row says otherwise.
        triggers, and dense crossings of 64 to 200 records every 40 to 80
        crossings, about half of them triggered. RUN_CAP_DROPS must equal the
        model.
+   * - ``dense_crossing_as_written_500``, ``_496``, ``_492``
+     - Latency and window 1 written before ``ready`` rises. In phase 1 of a
+       crossing T, 10 to 30 crossings after ``ready``, every column starts
+       sending 8 records stamped T as its credits allow, and a trigger comes
+       1 to 6 cycles after the trigger pointer reaches T. All 128 records
+       must arrive with no truncation bit.
+   * - ``one_bank_crossing_as_written``
+     - Latency 480 and window 1. Column 0 sends one record stamped A in
+       phase 0 of crossing A, and in phase 0 of each of the next 127
+       crossings A + k columns 4k to 4k + 3 (mod 16) send one record each,
+       that of column 4k stamped A and the others A + k, so A lists 127
+       records in one bank. All 509 records are admitted and a trigger on A
+       must deliver all 128.
+   * - ``event_stall_across_deadlines``
+     - Latency 500. No event credit is returned for 100 crossings while
+       several dense covered crossings pass their deadlines, then credits
+       flow again. Every event arrives complete with crossing_lost clear, and
+       records refused while held entries fill the banks are checked against
+       the model.
+   * - ``slot_reused_while_held``
+     - Latency 500, 128 records of crossing T and a trigger on T, then one
+       record per crossing from T+509 to T+516, so the write pointer reaches
+       the slot of T while T is held. All 128 records of T must arrive.
+
+The cases of ``dv/tests/top_hold.py`` fill crossings with 160, 160 and 128
+records at latency 500 and window 1 and trigger them while event credits are
+withheld, so the copies cannot start before their deadlines and the crossings
+are held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - stimulus and check
+   * - ``hold_meets_quarantine``
+     - A double error in the head link word of a live crossing's list in bank
+       b quarantines bank b while a crossing with records in bank b is held.
+       Every record of the held crossing arrives, bank b stays out of service
+       until the crossing is returned, and it returns to service at least
+       1,024 cycles after the credits come back. Default build only.
+   * - ``reset_while_held``
+     - Reset in mid-traffic with three crossings held, then a held crossing
+       with the output flowing and random traffic. Nothing from before the
+       reset appears, and every later event carries exactly its records.
+   * - ``held_slot_reuse_events``
+     - Records appended to the slots of held crossings 512 crossings later,
+       and those crossings triggered. Each event carries only the records of
+       its own crossings.
+   * - ``kept_word_single_error``
+     - One flip in each of the six codewords of a held run's kept slot word.
+       Every record arrives unflagged, CORRECTED[9] counts and
+       UNCORRECTABLE[9] does not, and the usage comes back.
+   * - ``kept_word_double_error``
+     - A double error in a kept list codeword of bank b and, for the next
+       run, in the kept column-count codeword. Exactly the records of bank b
+       are missing, with their truncation bits, the summary flag and bank b
+       quarantined. The lost usage is restored by the audit in the default
+       build only.
+   * - ``audit_during_hold``
+     - Both words of a usage counter broken while crossings are held. No
+       reload comes while any pass meets a hold, and one comes within four
+       passes after the returns. Default build only.
 
 Randomized mixes
 ~~~~~~~~~~~~~~~~
@@ -280,8 +345,8 @@ PSLVERR with the model.
        (reads, readback bursts, reports, counter clears, STATUS writes,
        writes to read-only or unmapped addresses, records without a credit
        and credits returned past eight). Birch and cedar also hold the event
-       channel for 580 crossings after dense crossings, so copies are cut at
-       the slot deadline.
+       channel for 580 crossings after dense crossings, so crossings are held
+       past their slot deadlines.
    * - ``random_upsets_amber``, ``random_upsets_birch``
      - The same stimulus with one single-bit flip every 200 cycles on average
        in data, link, list, count and drop-mask words and, in the default
@@ -791,8 +856,10 @@ header. The count never exceeds 5, and the header then on ``out_data`` carries
 the trigger's tag, crossing and window. The service channel and the credit
 returns are free inputs, so a saturated service channel is included. Two
 assumptions are made: the queue head holds until it is popped, and the window
-stays closed while the header waits, because the slot deadline ends every copy
-before the trigger pointer could wrap past the trigger's crossing.
+stays closed while the header waits. The second excludes a header that waits
+512 crossings or more for the last copy of its window, which only an output
+stalled for that long allows, because the window then counts as open again
+until that copy is complete.
 
 The bound of 5 follows from the pipeline. The fifo holds at most four words
 when the premise starts. A full fifo needs one take to give the header a
