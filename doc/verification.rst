@@ -199,8 +199,9 @@ soon as its word arrives. Every record of every event is compared with the
 model. A crossing that carries fewer than its admitted records below the run
 cap, or is marked lost, fails the case, as does a truncation bit that no
 refusal or run cap explains. RUN_CAP_DROPS and CROSSINGS_LOST must read zero
-unless the row says otherwise. Every case below except ``catch_up_only_when_behind``
-failed on the RTL that cut copies at the deadline.
+unless the row says otherwise. The dense and one-bank cases,
+``deadline_stress`` and ``event_stall_across_deadlines`` failed on the RTL that
+cut copies at the deadline.
 
 .. list-table::
    :header-rows: 1
