@@ -511,7 +511,7 @@ class _Held:
     bound: int | None = None
     groups: int = 0
     scan: int | None = None
-    following: int | None = None
+    overdue: bool = False
 
 
 @dataclass
@@ -588,6 +588,15 @@ class KhbModel:
         self.service_changes = [[] for _ in range(NUM_BANKS)]
         self.held = []
         self.last_held = None
+        self.holds_monitored = False
+        self.hold_cycles = []
+        self.hold_checked = 0
+        self.return_cycles = []
+        self.return_set = set()
+        self.returns_used = 0
+        self.hold_horizon = None
+        self.held_count = 0
+        self.low_held = {}
         self.release_starts = []
         self.hold_spans = []
         self.audit_origins = {}
@@ -885,7 +894,7 @@ class KhbModel:
             return None
         for cycle in range(int(floor), limit + 1):
             phase = cycle % PHASES
-            if phase == RETURN_PHASE + 1 and self._return_may_start(cycle // PHASES):
+            if phase in (RETURN_PHASE, RETURN_PHASE + 1) and self._return_may_start(cycle // PHASES):
                 continue
             if phase == SETTLE_PHASE or (phase in ADMISSION_PHASES and phase != CATCH_UP_PHASE
                                          and cycle not in self.take_cycles):
@@ -913,6 +922,9 @@ class KhbModel:
                     self.overdue.add(crossing)
                     self._error(cycle, f"crossing {crossing & CROSSING_MASK} due in cycle {due} is not released")
             start = self._first_free(floor, cycle - offsets[0])
+        elif self._holds_exact():
+            # every release that a take can see has been reported, and an unreported one may still be a hold
+            return None
         else:
             start = self._early_start(crossing, cycle)
             # every move up to the horizon is known, so an unreported release starts after it
@@ -946,6 +958,9 @@ class KhbModel:
                 if late and done == 0 and times[0] <= cycle and self._may_hold(crossing, slot, start):
                     self.held.append(_Held(crossing, start))
                     self.hold_spans.append([start, None, crossing])
+                    done = RELEASE_GROUPS
+                elif not late and done == 0 and times[0] <= cycle and self._known_hold(start):
+                    self.low_held[crossing] = 0
                     done = RELEASE_GROUPS
                 while done < RELEASE_GROUPS and times[done] <= cycle:
                     self._return_group(slot, done, late, times[done], cycle)
@@ -989,9 +1004,24 @@ class KhbModel:
         The copy is complete before the first summary that covers the crossing is seen, so a release after
         that summary is an ordinary one.
         """
-        if slot is None or slot.covers == 0 or start < (crossing + SLOT_DEADLINE) * PHASES:
+        possible = (slot is not None and slot.covers > 0 and start >= (crossing + SLOT_DEADLINE) * PHASES
+                    and (slot.copy_done is None or slot.copy_done > start))
+        if not self._holds_exact():
+            return possible
+        held = self._known_hold(start)
+        if held and not possible:
+            self._error(start, f"crossing {crossing & CROSSING_MASK} held in cycle {start}, but its copy was "
+                        f"complete or its slot deadline not reached")
+        return held
+
+    def _holds_exact(self) -> bool:
+        return self.holds_monitored and self.expiry_monitored
+
+    def _known_hold(self, start: int) -> bool:
+        if not self._holds_exact():
             return False
-        return slot.copy_done is None or slot.copy_done > start
+        index = bisect.bisect_left(self.hold_cycles, start)
+        return index < len(self.hold_cycles) and self.hold_cycles[index] == start
 
     def _release_start(self, crossing: int):
         seen = self.released_seen.get(crossing)
@@ -1026,8 +1056,10 @@ class KhbModel:
         return None
 
     def _return_may_start(self, crossing: int) -> bool:
-        """A held return may start in phase 3 of ``crossing``, which keeps release out of its phase 4."""
+        """A held return may start in phase 3 of ``crossing``, which keeps release out of its phases 3 and 4."""
         cycle = crossing * PHASES + RETURN_PHASE
+        if self._holds_exact() and self.hold_horizon is not None and cycle <= self.hold_horizon:
+            return cycle in self.return_set
         for start, end, _ in self.hold_spans:
             if start < cycle and (end is None or cycle <= end - RELEASE_GROUPS):
                 return True
@@ -1037,7 +1069,10 @@ class KhbModel:
         previous = None if self.last_held is None else self.last_held.bound
         for held in self.held:
             if held.bound is None:
-                held.bound = self._held_bound(held, previous)
+                if self._holds_exact():
+                    held.bound = self._reported_return(held, previous)
+                else:
+                    held.bound = self._held_bound(held, previous)
                 if held.bound is None:
                     break
                 for span in self.hold_spans:
@@ -1047,14 +1082,47 @@ class KhbModel:
             slot = self.slots.get(held.crossing)
             while held.groups < RELEASE_GROUPS and held.bound + held.groups <= cycle:
                 self._return_group(slot, held.groups, True, held.bound + held.groups, cycle)
+                if held.crossing in self.low_held:
+                    self._return_group(slot, held.groups, False, held.bound + held.groups, cycle)
+                    self.low_held[held.crossing] = held.groups + 1
                 held.groups += 1
+            if held.groups == RELEASE_GROUPS:
+                self.low_held.pop(held.crossing, None)
             if held.groups < RELEASE_GROUPS:
                 break
             previous = held.bound
         while self.held and self.held[0].groups == RELEASE_GROUPS:
             self.last_held = self.held.pop(0)
 
+    def _reported_return(self, held: _Held, previous):
+        """Start cycle h of the return of ``held`` as the testbench saw it, None while it has not started.
+
+        The latest start that the specification allows is checked as well.
+        """
+        latest = self._held_bound(held, previous)
+        if self.returns_used == len(self.return_cycles):
+            if (latest is not None and self.hold_horizon is not None and latest <= self.hold_horizon
+                    and not held.overdue):
+                held.overdue = True
+                self._error(self.now, f"return of crossing {held.crossing & CROSSING_MASK} held in cycle "
+                            f"{held.start} due in cycle {latest} has not started")
+            return None
+        start = self.return_cycles[self.returns_used]
+        self.returns_used += 1
+        crossing = held.crossing & CROSSING_MASK
+        if start % PHASES != RETURN_PHASE or start <= held.start:
+            self._error(start, f"return of crossing {crossing} held in cycle {held.start} starts in cycle {start}")
+        elif latest is not None and start > latest and not held.overdue:
+            self._error(start, f"return of crossing {crossing} starts in cycle {start}, due in cycle {latest}")
+        low = bisect.bisect_left(self.release_starts, start - RETURN_CLEAR)
+        if low < len(self.release_starts) and self.release_starts[low] <= start + 1:
+            self._error(start, f"return of crossing {crossing} starts in cycle {start} next to the release "
+                        f"started in cycle {self.release_starts[low]}")
+        return start
+
     def _returned(self, crossing: int, column: int, late: bool) -> bool:
+        if not late and crossing in self.low_held:
+            return column // RELEASE_GROUP < self.low_held[crossing]
         if late:
             for held in self.held:
                 if held.crossing == crossing:
@@ -1470,6 +1538,10 @@ class KhbModel:
     def _expiry_move(self, cycle: int) -> None:
         crossing = self.expiry_advances - 1
         start = cycle - EXPIRY_DELAY
+
+        # the move has left the queue, so its start goes in before a held return is placed against it
+        if self.ready_cycle is not None and cycle >= self.ready_cycle:
+            bisect.insort(self.release_starts, start)
         self._step(cycle)
 
         # while ready is low the pointer follows without a slot read, and the crossing is empty
@@ -1496,9 +1568,55 @@ class KhbModel:
             self._error(cycle, f"crossing {crossing & CROSSING_MASK} released in cycle {start}, "
                         f"due in cycle {latest}")
         self.released_seen[crossing] = start + EXPIRY_DELAY
-        bisect.insort(self.release_starts, start)
+        if self._holds_exact():
+            self._check_release_holds(crossing, start)
         self.expiry_advances += 1
         self._advance_releases(cycle)
+
+    def _check_release_holds(self, crossing: int, start: int) -> None:
+        while self.hold_checked < len(self.hold_cycles) and self.hold_cycles[self.hold_checked] <= start:
+            hold = self.hold_cycles[self.hold_checked]
+            if hold < start:
+                self._error(hold, f"held crossings rose in cycle {hold}, in which no release started")
+            self.hold_checked += 1
+        for offset in range(-1, RETURN_CLEAR + 1):
+            if start + offset in self.return_set:
+                self._error(start, f"crossing {crossing & CROSSING_MASK} released in cycle {start} next to the "
+                            f"held return that starts in cycle {start + offset}")
+
+    def monitor_holds(self) -> None:
+        """The testbench reports every change of the number of held crossings through ``held_changed``.
+
+        Together with ``monitor_expiry`` this tells holds from releases and
+        places every held return exactly, so decisions no longer stay open
+        after a hold.  Call it before the first input.
+        """
+        self.holds_monitored = True
+
+    def held_changed(self, time, count: int) -> None:
+        """The number of held crossings became ``count`` at the end of ``time``.
+
+        A rise is a hold that started in ``time`` and a fall is a held
+        return that started in ``time`` (cycle h).  ``time`` may lie ahead
+        of the other inputs.
+        """
+        cycle = as_cycle(time)
+        step = count - self.held_count
+        self.held_count = count
+        if step == 1:
+            self.hold_cycles.append(cycle)
+        elif step == -1:
+            self.return_cycles.append(cycle)
+            self.return_set.add(cycle)
+        else:
+            self._error(cycle, f"held crossings went from {count - step} to {count} in one cycle")
+        self.holds_reported(cycle)
+
+    def holds_reported(self, time) -> None:
+        """Every change of the number of held crossings up to the end of ``time`` has been reported."""
+        cycle = as_cycle(time)
+        if self.hold_horizon is None or cycle > self.hold_horizon:
+            self.hold_horizon = cycle
 
     def monitor_expiry(self) -> None:
         """The testbench reports every move of the expiry pointer through ``expiry_advanced``.

@@ -656,6 +656,62 @@ def test_held_return_waits_for_a_phase_3_clear_of_releases():
     assert model.errors == []
 
 
+def reported_hold_model():
+    # the copy of crossing 10 is complete by (519, 0), and the first phase 3 clear of releases is that of crossing 525
+    model = held_model()
+    model.monitor_holds()
+    moves = backlog_moves()
+    model.held_changed(Time(518, 0), 1)
+    model.expiry_advanced(Time(518, 3))
+    model.output_credit(Time(518, 4), CHANNEL_EVENT)
+    assert model.output_word(Time(518, 5), CHANNEL_EVENT, encode_header(0x5A, 10, 1)) == []
+    model.output_credit(Time(518, 6), CHANNEL_EVENT)
+    model.expiry_advanced(moves[11])
+    summary = encode_summary(0x5A, False, False, False, 1, 0)
+    assert model.output_word(Time(519, 0), CHANNEL_EVENT, summary) == []
+    for crossing in range(12, 24):
+        model.expiry_advanced(moves[crossing])
+    return model
+
+
+def test_reported_hold_places_the_return():
+    model = reported_hold_model()
+    model.held_changed(Time(525, 3), 0)
+    model.holds_reported(Time(525, 6))
+    model.expiry_reported(Time(525, 6))
+    decisions = []
+    for phase in (2, 3):
+        model.send(Time(525, phase), 0, record(phase, 525))
+        decisions.append(model.take(Time(525, phase), 0).decision)
+    assert decisions == [Decision.REFUSE, Decision.ADMIT]
+    assert model.errors == []
+
+
+def test_late_held_return_is_reported():
+    model = reported_hold_model()
+    model.holds_reported(Time(525, 6))
+    model.expiry_reported(Time(525, 6))
+    model.output_credit(Time(525, 6), CHANNEL_SERVICE)
+    assert any("return of crossing 10 held in cycle 4144 due in cycle 4203 has not started" in problem
+               for problem in model.errors)
+
+    model = reported_hold_model()
+    model.held_changed(Time(526, 3), 0)
+    model.holds_reported(Time(526, 3))
+    model.expiry_reported(Time(526, 3))
+    model.output_credit(Time(526, 3), CHANNEL_SERVICE)
+    assert any("return of crossing 10 starts in cycle 4211, due in cycle 4203" in problem for problem in model.errors)
+
+
+def test_hold_without_a_release_is_reported():
+    model = held_model()
+    model.monitor_holds()
+    model.held_changed(Time(517, 6), 1)
+    model.expiry_advanced(Time(518, 3))
+    model.output_credit(Time(518, 4), CHANNEL_SERVICE)
+    assert any("no release started" in problem for problem in model.errors)
+
+
 def test_run_cap_after_a_window_change():
     # a window of 2 covers crossings 10 and 11 with caps of 128, and a window of 4 from crossing 11 then leaves
     # 128 of the event buffer to its three new runs

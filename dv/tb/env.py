@@ -82,6 +82,34 @@ class ExpiryProbe(Component):
         self.horizon = bench.cycle - 1
 
 
+class HeldProbe(Component):
+    def __init__(self, dut):
+        self.handle = None
+        if os.environ.get("KHB_NETLIST", "0") != "1":
+            try:
+                self.handle = dut.u_release.held_count
+            except AttributeError:
+                self.handle = None
+        self.last = None
+        self.horizon = None
+        self.listeners = []
+
+    def on_reset(self):
+        self.last = None
+        self.horizon = None
+
+    def sample(self):
+        bench = self.bench
+        if self.handle is None or bench.in_reset:
+            return
+        value = int(self.handle.value)
+        if value != (0 if self.last is None else self.last):
+            for listener in self.listeners:
+                listener(bench.cycle - 1, value)
+        self.last = value
+        self.horizon = bench.cycle - 1
+
+
 class PassProbe(Component):
     """Counts of the index walker's pass counter, which the model uses to place the walker."""
 
@@ -117,6 +145,7 @@ class Environment:
         self.receiver = self.bench.add(OutputReceiver(dut))
         self.apb = self.bench.add(ApbDriver(dut))
         self.expiry = self.bench.add(ExpiryProbe(dut))
+        self.holds = self.bench.add(HeldProbe(dut))
         self.passes = self.bench.add(PassProbe(dut))
         self.events = EventParser(self.bench)
         self.service = ServiceParser(self.bench)
@@ -141,9 +170,11 @@ class Environment:
         self.observe_expiry = True
         self.output_flows = False
         self.moves = []
+        self.hold_changes = []
         self.unpredictable = {}
 
         self.expiry.listeners.append(self._expiry_advanced)
+        self.holds.listeners.append(self._held_changed)
         self.passes.listeners.append(self._pass_ended)
         self.columns.send_listeners.append(self._sent)
         self.columns.take_listeners.append(self._taken)
@@ -186,8 +217,18 @@ class Environment:
             self.model.output_flows = self.output_flows
             if self.observe_expiry:
                 self.model.monitor_expiry()
+                if self.holds.handle is not None:
+                    self.model.monitor_holds()
             if self.passes.handle is not None:
                 self.model.monitor_index_passes()
+
+        # holds go in ahead of the expiry moves, because the move of a hold already returns no usage
+        if self.observe_expiry and self.holds.handle is not None:
+            for cycle, count in self.hold_changes:
+                self.model.held_changed(self.now(cycle), count)
+            if self.holds.horizon is not None:
+                self.model.holds_reported(self.now(self.holds.horizon))
+        self.hold_changes = []
 
         # expiry moves go in ahead of the other inputs, because a take sees a move one cycle after it
         horizon = self.expiry.horizon if self.observe_expiry and self.expiry.handles else None
@@ -224,6 +265,7 @@ class Environment:
             self._collect(self.model.errors)
         self.pending = []
         self.moves = []
+        self.hold_changes = []
         self.model = None
         self.timeline = PointerTimeline()
         self.quarantined = 0
@@ -242,6 +284,12 @@ class Environment:
             self.log.info("expiry advanced at the end of cycle %d", cycle - self.bench.origin)
         if self.observe_expiry:
             self.moves.append(cycle)
+
+    def _held_changed(self, cycle, count):
+        if self.trace:
+            self.log.info("held crossings %d at the end of cycle %d", count, cycle - self.bench.origin)
+        if self.observe_expiry:
+            self.hold_changes.append((cycle, count))
 
     def _pass_ended(self, cycle):
         self.post(cycle, lambda time: self.model.index_pass_ended(time))

@@ -161,14 +161,7 @@ UNDETECTED = {"audit_miscorrected_list_count", "audit_free_count_difference"}
 USAGE_UPSETS = {"usage_counter_double_error", "usage_counter_double_error_twin_intact", "audit_during_hold"}
 
 # expected failures by (variant or "*", testcase), the reason names the open case
-KNOWN = {
-    ("*", "random_sweep_birch"): "the model leaves REFUSED open after held crossings, because it cannot place their "
-                                 "returns",
-    ("default", "random_sweep_cedar"): "the model expects a release in phase 3 of a crossing in which a held return "
-                                       "starts",
-    ("lite", "random_sweep_cedar"): "the model leaves REFUSED open after held crossings, because it cannot place their "
-                                    "returns",
-}
+KNOWN = {}
 
 
 def settings(variant, testcase):
