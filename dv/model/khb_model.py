@@ -53,7 +53,11 @@ checks the output.  The free points are these:
   release as usual, and must see it from cycle h + k, with h the first
   such phase 3 from the summary on.  The bound needs the reported expiry
   moves, and without them the usage stays open.  While a return may start
-  in phase 3, no release is sure to start in phase 4 of that crossing.  No
+  in phase 3, no release is sure to start in phases 3 and 4 of that
+  crossing.  After ``monitor_holds`` the testbench reports every change of
+  the number of held crossings through ``held_changed``, so each hold and
+  each return cycle h is known, both usage bounds follow them, and a
+  return later than the bound above is an error.  No
   copy is ever cut and no crossing is lost, so ``crossing_lost`` and
   CROSSINGS_LOST stay zero.  A pass of the accounting audit that meets
   a possible hold is not trusted, so reloads and repairs move to the next
@@ -539,7 +543,7 @@ class KhbModel:
 
     Inputs: ``ready``, ``apb_write``, ``send``, ``take``, ``trigger``,
     ``output_credit``, ``output_word`` and optionally ``expiry_advanced``,
-    ``bank_quarantined``, ``bank_restored``, ``refusals_seen``, ``upset``
+    ``held_changed``, ``bank_quarantined``, ``bank_restored``, ``refusals_seen``, ``upset``
     and ``upset_deposited``.  Results: the return values of ``take`` and
     ``trigger``, ``expected_events``, ``outstanding``, ``counter`` and
     ``apb_read``, and the list ``errors`` filled by ``output_word``,
