@@ -1831,22 +1831,26 @@ lite build).
 ============= ========= =========== ======================================
 build         cells     flip-flops  macros
 ============= ========= =========== ======================================
-default       122,296   16,978      63 (32 ``fakeram_256x64``,
-                                    31 ``fakeregfile_128x64``)
-lite          113,337   15,365      the same 63
+default       148,541   21,540      67 (32 ``fakeram_256x64``,
+                                    35 ``fakeregfile_128x64``)
+lite          139,787   19,890      the same 67
 ============= ========= =========== ======================================
 
-The trigger matcher is the largest unit, with 46,841 cells in the default
-build. The three-copy check finds 36 triplicated registers with 318 bits and
+The trigger matcher is the largest unit, with 71,590 cells in the default
+build, up from 46,841 before held crossings. The kept slot words add five
+macros and their decoders. The run descriptors, one bit narrower without the
+lost flag, now hold 4,096 bits, which the RAM wrapper keeps in flip-flops,
+and the held-return registers and run caps add the rest. The three-copy check finds 36 triplicated registers with 318 bits and
 954 flip-flops, three per bit. The lite build has 318 flip-flops for them,
 one per bit.
 
 ``make timing`` times the default netlist in OpenSTA at 3,125 ps at the slow
 corner, on data pins only and with an ideal clock, and fails on negative
-setup slack. The worst setup slack is +428.8 ps, on the path from the
-round-robin pointer of the ingress arbiter through admission to the stage-1
-slot register of the index, and the worst hold slack +32.3 ps, from
-``trigger_valid`` into a matcher register. Every unit meets the clock. The
+setup slack. The worst setup slack is +151.2 ps, on a path of the crossing
+reader into its registered run index of the slot store (``stage_run``), and
+the worst hold slack +32.3 ps, from ``trigger_valid`` into a matcher register.
+The path from the ingress arbiter through admission to the stage-1 slot
+register of the index keeps +473.2 ps. Every unit meets the clock. The
 worst path into a bank macro (+1,228.4 ps) runs from the free-list head of
 one bank through the matcher to the data RAM of another bank. ``prdata``
 leaves a register in the register unit, and OpenSTA finds no path to it from
@@ -1978,14 +1982,16 @@ run and prints one table. The unit layouts sign off the paths of each unit.
 units (Whole block, below). ``make pnr UNITS="bank index"`` runs a subset, and
 ``make pnr-report`` prints the table again. Every unit runs from the same
 ``syn/pnr/config.mk`` and ``syn/pnr/khb_pnr.sdc``, and the make variable
-``KHB_UNIT`` selects the unit. The full design has 122,296 cells after
+``KHB_UNIT`` selects the unit. The full design has 148,541 cells after
 ``make synth``, past the 40,000 cells that one layout can take, so the block
 is laid out unit by unit. A unit whose ports are interfaces is laid out
 through a wrapper in ``syn/pnr/`` (``khb_<unit>_flat``) that gives each
 interface signal its own port, with the widths and parameters that the unit
 has in ``khb_top``. The four banks are the same module, so one bank stands
-for the four. The trigger matcher has 46,841 cells at full size, so it is
-laid out whole with a trigger queue of 8 entries instead of 32. The package
+for the four. Before held crossings the trigger matcher had 46,841 cells at
+full size, so it was laid out whole with a trigger queue of 8 entries instead
+of 32, as described here. With held crossings it has 71,590 cells, and no
+layout of it has run yet. The package
 takes that depth when ``KHB_LAYOUT_SIZE`` is defined, which only the layout
 configuration of the matcher does, and the matcher then has 37,603 cells
 after the flow's synthesis. The queue is the only part that can shrink. The

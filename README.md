@@ -101,7 +101,7 @@ cocotb 2.1.0, pytest 9.2.0 and pytest-xdist 3.8.0 with pip. The test command is 
 | `make pnr-cluster` | OpenROAD layout of the whole compressor | no |
 
 Synthesis, timing, gate level and layout belong to the release sign-off and take from minutes to hours, so they stay
-out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 122,296 cells, so
+out of CI, and so does `make formal-entry`, which would add about ten minutes to CI. The block has 148,541 cells, so
 `make pnr` lays it out unit by unit from one configuration and SDC, every unit whole and at full size with one bank
 standing for the four, except the trigger matcher, which runs with a trigger queue of 8 instead of 32
 (`KHB_LAYOUT_SIZE`, set only by the layout configuration). The unit layouts give the far side of every port one third
@@ -126,7 +126,7 @@ below.
 | entry ghost | every entry fact of both banks bounded to 30 cycles from reset | `make formal-entry` |
 | mutants | 33 rows of the hit buffer, 31 killed, M19 waived, M33 equivalent | `make mutants` |
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
-| clock, 320 MHz | setup slack +428.8 ps and hold +32.3 ps before placement | `make timing` |
+| clock, 320 MHz | setup slack +151.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, APB reads with their one wait state and writes other than READBACK without one, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
 | layout, 320 MHz | every unit routed with no DRC at WC and BC (the matcher with a queue of 8, and the matcher, release and scrubber at the RTL before held crossings), worst setup slack +21.1 ps (registers, WC) and worst hold slack +9.3 ps (bank, WC) | `make pnr` |
 | layout of the whole block, 320 MHz | flat through global routing, 131,771 cells, setup +0.1 ps and hold +59.8 ps at WC and +547.8 / +25.5 ps at BC, the worst path across units from ingress to index, +65.4 ps on the APB port path from `paddr` to `pslverr` | `make pnr-top` |
@@ -184,7 +184,8 @@ The cluster compressor, with the targets of its specification:
 - Burst latency: later events of a burst of window-4 triggers wait for earlier ones, so `top_load::trigger_bursts`
   asserts the 48-cycle figure from the cycle the link is free.
 - Unit layouts at the RTL that ships: the matcher, release and the scrubber changed with held crossings, and their
-  unit layouts (`make pnr`) and the flat layout of the whole block (`make pnr-top`) were not run again. The index and
+  unit layouts (`make pnr`) and the flat layout of the whole block (`make pnr-top`) were not run again. The matcher
+  grew from 46,841 to 71,590 cells after synthesis, past what its layout with a queue of 8 was sized for. The index and
   admission were laid out again at the RTL that ships.
 
 None of these issues loses or corrupts a delivered record, and none hangs the block. A record that is lost is counted in LATE or REFUSED, and a refused record also sets
