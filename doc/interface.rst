@@ -1435,7 +1435,10 @@ NUM_SLOTS      512     32
 RESERVE        64      1
 LATENCY_MAX    500     20
 LATENCY_RESET  100     8
+TRIGGER_DEPTH  32      4
+NUM_RUNS       128     16
 ============== ======= =====
 
-At the proof size the pool holds 16 entries, the slot deadline is 28, and
-crossing numbers and record stamps are 5 bits wide.
+At the proof size the pool holds 16 entries, the slot deadline is 28,
+crossing numbers and record stamps are 5 bits wide, and the reader keeps 16
+slot words, four runs for each of the four triggers of the queue.

@@ -28,13 +28,20 @@ package khb_pkg;
   // Only the matcher layout sets this. The event buffer and run descriptor sizes stay, so
   // their wrappers map onto the same macros as in the full block.
   localparam int TRIGGER_DEPTH = 8;
+`elsif KHB_PROOF_SIZE
+  localparam int TRIGGER_DEPTH = 4;
 `else
   localparam int TRIGGER_DEPTH = 32;
 `endif
   localparam int TRIGGER_INDEX_W = $clog2(TRIGGER_DEPTH);
   localparam int EVENT_BUFFER_DEPTH = 256;
   localparam int EVENT_INDEX_W = $clog2(EVENT_BUFFER_DEPTH);
+`ifdef KHB_PROOF_SIZE
+  // four runs for each trigger of the shorter queue
+  localparam int NUM_RUNS = 16;
+`else
   localparam int NUM_RUNS = 128;
+`endif
   localparam int RUN_INDEX_W = $clog2(NUM_RUNS);
 
   // crossing timing
