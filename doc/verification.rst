@@ -1925,15 +1925,15 @@ bank's CORRECTED counter must count it.
 
 Both netlists pass every case. The figures below come from ``make synth``,
 followed by ``make gate-sim-default`` and ``make gate-sim-lite`` on its
-netlists, at the RTL with the catch-up phase of the crossing index.
+netlists, at the RTL with held crossings.
 
 ============= ========= ================ ============================ ==========================
 build         cells     ``ready`` rises  ``traffic``                  ``traffic_mix``
 ============= ========= ================ ============================ ==========================
-default       122,296   1,025 cycles     17 records sent, 2 refused,  310 records sent, 96
+default       148,541   1,025 cycles     17 records sent, 2 refused,  310 records sent, 96
                         after reset      27 delivered in 3 events,    delivered in 16 events,
                                          33 event words               4 overlaps, 128 event words
-lite          113,337   1,025 cycles     the same                     the same
+lite          139,787   1,025 cycles     the same                     the same
                         after reset
 ============= ========= ================ ============================ ==========================
 
