@@ -613,8 +613,8 @@ Formal proofs
 
 The formal proofs run in SymbiYosys on harnesses in ``dv/formal`` that are
 read with ``KHB_PROOF_SIZE`` defined, so the package gives 2 banks of 16
-entries and 32 crossing slots (see the proof sizes in the interface
-specification). Each property is one SymbiYosys file and one task. The
+entries, 32 crossing slots, a trigger queue of 4 and 16 runs (see the proof
+sizes in the interface specification). Each property is one SymbiYosys file and one task. The
 harnesses keep all ghost state and every environment assumption. The product
 RTL files are read unchanged.
 
@@ -633,6 +633,8 @@ Yosys reads each property as an immediate assertion of one expression, with
 explicit history registers where the property spans cycles. The same property
 is written as concurrent SVA in a bound checker, which runs in Verilator in
 ``make test``.
+The times below are those of one run of the hit buffer's tasks at the RTL
+with held crossings, four tasks at a time beside a run of the top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -650,17 +652,17 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
      - proved, k-induction of length 1
      - 1 s
    * - ``queue_upset``
-     - A wrong value in one copy of any of the 32 trigger binding registers
+     - A wrong value in one copy of any of the 4 trigger binding registers
        never changes an output of the trigger queue.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 152 s
+     - 2 s
    * - ``queue_order``
      - Triggers leave the queue in the order they were pushed, each exactly
        once, with the fields they were pushed with.
      - smtbmc boolector
      - proved, k-induction of length 1
-     - 27 s
+     - 2 s
    * - ``entry_owner``
      - Every entry is free, in exactly one crossing list, or being read, a
        walk reads every entry of its crossing once, and a list is spliced
@@ -668,62 +670,62 @@ is written as concurrent SVA in a bound checker, which runs in Verilator in
        hold.
      - abc bmc3
      - bounded, depth 81 from reset
-     - 1,055 s
+     - 1,102 s
    * - ``entry_release``
      - The same, from the rise of ``ready``.
      - abc bmc3
      - bounded, depth 50
-     - 1,597 s
+     - 1,221 s
    * - ``entry_scrub``
      - The same, from the rise of ``ready``, with the data and link walkers
        of both banks and single upsets in link words.
      - abc bmc3
      - bounded, depth 50
-     - 1,322 s
+     - 967 s
    * - ``entry_cycle``
      - One entry is appended, read and spliced within the depth of
        ``entry_release``.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 210 s
+     - 92 s
    * - ``entry_scrub_cycle``
      - The same cycle with the walkers of ``entry_scrub``, with a link
        write-back of the entry's word while it is listed.
      - smtbmc yices
      - cover reached at step 48, within depth 49
-     - 243 s
+     - 101 s
    * - ``entry_hold_cycle``
      - One entry is appended and read, its crossing is held, and the held
        return splices it.
      - smtbmc yices
      - cover reached at step 51, within depth 64
-     - 200 s
+     - 98 s
    * - ``scrub_writeback``
      - A write-back of the data or link scrub pipeline never changes the
        value stored in its word.
      - abc pdr
      - proved, unbounded
-     - 33 s
+     - 17 s
    * - ``bank_ports``
      - Each scrub pipeline of the bank sees every write of its RAM port, is
        granted only a read of its own word in a free cycle, writes back only
        in a free cycle, and gets the decoded word of its own read.
      - smtbmc boolector
      - proved, k-induction of length 3
-     - 2 s
+     - 1 s
    * - ``secded_upset``
      - A single flip in any bit of a data or link codeword decodes to the
        stored word, flagged as corrected and not as uncorrectable.
      - smtbmc yices
      - proved, k-induction of length 1
-     - 4 s
+     - 2 s
    * - ``reader_copy``
      - The crossing reader copies a listed record into the event buffer
        once, inside the range of its run descriptor, or flags its column,
        and a walk reads no entry past the list count or off the links.
      - smtbmc boolector
      - proved, k-induction of length 4
-     - 8 s
+     - 9 s
    * - ``builder_send``
      - Every event whose window covers a run reads each record of that run
        once and hands it to the output as it is stored.
