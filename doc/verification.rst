@@ -634,7 +634,8 @@ explicit history registers where the property spans cycles. The same property
 is written as concurrent SVA in a bound checker, which runs in Verilator in
 ``make test``.
 The times below are those of one run of the hit buffer's tasks at the RTL
-with held crossings, four tasks at a time beside a run of the top-level tests.
+with held crossings, in two runs side by side of four and two tasks at a time,
+beside a run of the top-level tests.
 
 .. list-table::
    :header-rows: 1
