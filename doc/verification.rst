@@ -1769,7 +1769,7 @@ Mutants
 ``make mutants`` applies every mutant of ``dv/mutants/mutants.tsv`` to its
 own copy of the tree and runs the test named in its row. A mutant is a
 one-line fault planted to test the tests, and it is never applied to the
-product. The hit buffer has 33 rows, of which 31 are killed by their tests.
+product. The hit buffer has 30 rows, of which 28 are killed by their tests.
 M19 is waived by reasoning and M33 is proved equivalent by eqy. The rows of
 the cluster compressor, M36 to M65, are described in the compressor's
 verification document.
@@ -1788,6 +1788,11 @@ twice.
 
    * - row
      - history
+   * - M01, M06, M26
+     - Left the table with held crossings, when the reader's lost-crossing
+       fetch, the splice request of a release and the run table's age guard
+       were rewritten or removed and their lines were gone. The hit buffer
+       keeps 30 rows.
    * - M19
      - Waived as equivalent by reasoning, not proved by eqy. The reset value
        of the bank's ``head_pending`` is never observed, because every reset

@@ -124,7 +124,7 @@ below.
 | coverage, 90% | lines 99.8%, branches 99.4%, every cover point hit | `make coverage` |
 | formal | pointer copies, trigger order, matcher records, header bound, single flips, scrub write-back and the bank's shape and held words proved, entry path bounded to 84 cycles | `make formal` |
 | entry ghost | every entry fact of both banks bounded to 30 cycles from reset | `make formal-entry` |
-| mutants | 33 rows of the hit buffer, 31 killed, M19 waived, M33 equivalent | `make mutants` |
+| mutants | 30 rows of the hit buffer, 28 killed, M19 waived, M33 equivalent (M01, M06 and M26 retired with their lines) | `make mutants` |
 | three copies | 36 registers, 318 bits, 954 flip-flops, three per bit | `make synth` |
 | clock, 320 MHz | setup slack +151.2 ps and hold +32.3 ps before placement | `make timing` |
 | gate level | both netlists from X, control outputs known in every cycle after reset, APB reads with their one wait state and writes other than READBACK without one, overlapping windows with refusals, a data-word flip and 80 crossings of random traffic equal to the model | `make gate` |
