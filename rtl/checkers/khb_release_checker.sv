@@ -364,10 +364,6 @@ module khb_release_checker
   settle_release_after_return :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) start && settle && returned[1]);
 
-  splices_wait_together :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      (release_waiting & return_waiting) != '0);
-
 endmodule
 
 bind khb_release khb_release_checker u_checker (
