@@ -177,7 +177,9 @@ The cluster compressor, with the targets of its specification:
   holds no trigger, is not counted in UNCORRECTABLE. Neither affects a record, and no test deposits one.
 - Unreached RTL: the default arms of the scrubber's rebuild and audit state machines, and the free-list head arm for a
   pop in flight on the tail while a splice writes its link, which only an upset that the code cannot detect reaches
-  (asserted in simulation, its proof undecided). The common unit testbench is not measured for coverage.
+  (asserted in simulation, its proof undecided). Release keeps the splices of a held return apart from those of a
+  release, but no test has both waiting on one bank at once, because a bank accepts a splice before the next one
+  comes with today's append timing. The common unit testbench is not measured for coverage.
 - Macro timing: the fake macros have one typical liberty corner, used at WC and BC.
 - Gate level: only a data word receives an upset in the netlists. Link, index and pointer-copy flips run at RTL only.
 - Mutant M19: waived by reasoning and not proved by eqy, because every reset starts the relink sweep.
