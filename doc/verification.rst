@@ -511,11 +511,11 @@ so its runs are not measured.
 =================================== ================= =================
 runs                                lines             branches
 =================================== ================= =================
-top level, default build            1,651 of 1,661    690 of 699
-top level, lite build               1,459 of 1,475    594 of 606
-unit tests                          1,569 of 1,617    651 of 685
-all runs merged                     1,657 of 1,661    695 of 699
-                                    (99.8%)           (99.4%)
+top level, default build            1,779 of 1,789    760 of 769
+top level, lite build               1,568 of 1,584    650 of 662
+unit tests                          1,705 of 1,745    728 of 755
+all runs merged                     1,785 of 1,789    765 of 769
+                                    (99.8%)           (99.5%)
 =================================== ================= =================
 
 Every unit reaches 100% of its lines and branches except these:
@@ -2262,8 +2262,8 @@ core. The proofs run in the background beside the mutants, because they end on
 a few long single-threaded tasks, and both runners start their longest tasks
 first. The mutants run at a lower priority, so that the solvers keep their
 cores. The last run in a clean clone with an empty ``HOME``, on an 8-core
-machine that was also running ``make pnr-top`` on four cores, took 1,843 s,
-within the 40 minutes that CI must keep to.
+machine with nothing else running, took 1,313 s, within the 40 minutes that
+CI must keep to.
 
 .. list-table::
    :header-rows: 1
@@ -2272,20 +2272,20 @@ within the 40 minutes that CI must keep to.
    * - step
      - time
    * - ``make lint`` and ``make elab``
-     - 27 s
-   * - ``make mutants`` (63 rows), with ``make formal FORMAL_JOBS=4`` beside
-     - 1,065 s
-   * - ``make formal FORMAL_JOBS=4``, within that time
-     - 684 s
-   * - ``make test`` (730 tests)
-     - 706 s
+     - 18 s
+   * - ``make formal FORMAL_JOBS=4``, with ``make mutants`` (60 rows) beside
+     - 828 s
+   * - ``make mutants``, within that time
+     - 697 s
+   * - ``make test`` (772 tests)
+     - 435 s
    * - ``make coverage-report``
-     - 45 s
+     - 32 s
    * - in all
-     - 1,843 s
+     - 1,313 s
 
-The longest proof, ``entry_scrub``, took 685 s of that. Of the 63 mutants, 57
+The longest proof, ``entry_release``, took 828 s of that. Of the 60 mutants, 54
 were killed, and the other six are those of ``dv/mutants/waived.tsv`` (M19,
 waived by reasoning, and five proved equivalent by eqy, M63 on the finder
-before its last two changes). Of the 730 tests, 708 passed and 22 are the
-expected failures that the README lists.
+before its last two changes). Of the 772 tests, 760 passed and 12 are the
+expected failures of the cluster compressor that the README lists.

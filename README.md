@@ -121,7 +121,7 @@ below.
 | upsets | 793 single flips, all 514 events and 2,083 records equal to the model | `make test` |
 | double errors | every double error that reaches an event flagged and counted | `make test` |
 | pointer copies | 1,024 wrong pointer-copy and 290 binding-copy values, output equal to the model | `make test` |
-| coverage, 90% | lines 99.8%, branches 99.4%, every cover point hit | `make coverage` |
+| coverage, 90% | lines 99.8%, branches 99.5%, every cover point hit | `make coverage` |
 | formal | pointer copies, trigger order, matcher records, header bound, single flips, scrub write-back and the bank's shape and held words proved, entry path bounded to 84 cycles | `make formal` |
 | entry ghost | every entry fact of both banks bounded to 30 cycles from reset | `make formal-entry` |
 | mutants | 30 rows of the hit buffer, 28 killed, M19 waived, M33 equivalent (M01, M06 and M26 retired with their lines) | `make mutants` |
